@@ -1,0 +1,610 @@
+=====================================
+Bangweulu-BISR interface specification
+=====================================
+
+Bangweulu-BISR tests and repairs the 136 SRAM macros of one last-level-cache
+slice. This document specifies everything that is seen at the ports of
+``bgw_top`` and ``bgw_collar`` and in the register map. A testbench can be
+written from it without reading the RTL. The C header ``sw/bgw_regs.h`` holds
+the same register offsets and fields and is the one source for software and
+for the testbench.
+
+1 Slice organization
+====================
+
+1.1 Macros and groups
+---------------------
+
+The slice holds 136 macros in 17 groups of eight. Macro ``m`` belongs to group
+``m / 8`` and sits in slot ``m % 8``. The two macro types are listed below.
+
+=================  ===========  ==========  ===========  ====  ====  ===========  =========
+Type               Groups       Words       Bits (I/Os)  Rows  Mux   Spare rows   Spare I/Os
+=================  ===========  ==========  ===========  ====  ====  ===========  =========
+Data               0 to 15      1,024       144          256   4     4            4
+Tag and state      16           2,048       72           512   4     4            4
+=================  ===========  ==========  ===========  ====  ====  ===========  =========
+
+A word address ``a`` splits into a physical row ``a >> 2`` and a mux select
+``a & 3``. Bit ``i`` of a word belongs to I/O ``i`` and lies in physical column
+``4 * i + mux``. Rows are reported as 9-bit fields and I/Os as 8-bit fields for
+both types.
+
+1.2 Slice wiring
+----------------
+
+``bgw_top`` holds every unit except the collars. Each macro has its own
+``bgw_collar`` beside it. The slice broadcasts ``test_req_o`` to all 136
+collars, and merges the seventeen fail reports of each slot with a bitwise OR
+into ``fail_i[slot]``. A collar outside the group under test drives an all-zero
+report, so the OR never mixes two macros. Every collar of a slice is built with
+the same ``Depth`` and ``ReadLatMax`` parameters.
+
+2 Ports of bgw_top
+==================
+
+The ports of ``bgw_top`` are listed below. Every input is sampled on the rising
+edge of its clock, and every output changes only after that edge.
+
+=====================  ====  =====  ===========================================
+Port                   Dir   Width  Description
+=====================  ====  =====  ===========================================
+``clk_i``              in    1      Core clock, 600 MHz
+``rst_ni``             in    1      Core reset, active low, asynchronous assert
+``psel_i``             in    1      APB select
+``penable_i``          in    1      APB enable
+``pwrite_i``           in    1      APB write
+``paddr_i``            in    14     APB byte address
+``pwdata_i``           in    32     APB write data
+``pstrb_i``            in    4      APB write strobes
+``pprot_i``            in    3      APB protection, ignored
+``prdata_o``           out   32     APB read data
+``pready_o``           out   1      APB ready
+``pslverr_o``          out   1      APB error
+``irq_o``              out   1      Interrupt, level, active high
+``tck_i``              in    1      Test clock, 50 MHz
+``trst_ni``            in    1      Test reset, active low, asynchronous assert
+``tms_i``              in    1      Test mode select
+``tdi_i``              in    1      Test data in
+``tdo_o``              out   1      Test data out
+``tdo_en_o``           out   1      Test data out enable
+``boot_en_i``          in    1      Run the boot sequence when core reset ends
+``bisr_done_o``        out   1      Boot sequence finished
+``bisr_pass_o``        out   1      Boot sequence left no irreparable macro
+``test_req_o``         out   24     Test request, section 4.1
+``fail_i``             in    8x47   Fail report of each slot, section 4.2
+``rep_sdi_o``          out   1      Repair chain serial data, shared
+``rep_shift_o``        out   17     Repair chain shift enable, one per group
+``rep_update_o``       out   17     Repair chain update strobe, one per group
+``rep_sdo_i``          in    17     Repair chain serial return, one per group
+``fuse_rd_req_o``      out   1      Fuse read request
+``fuse_rd_addr_o``     out   7      Fuse read word address
+``fuse_rd_ack_i``      in    1      Fuse read acknowledge, data valid
+``fuse_rd_data_i``     in    32     Fuse read data
+``fuse_pg_req_o``      out   1      Fuse program request
+``fuse_pg_addr_o``     out   7      Fuse program word address
+``fuse_pg_data_o``     out   32     Fuse bits to blow, ones are blown
+``fuse_pg_ack_i``      in    1      Fuse program acknowledge
+=====================  ====  =====  ===========================================
+
+The parameter ``IdCode`` (32 bits, bit 0 set) is the value of the TAP's IDCODE
+register and is set by the integrator.
+
+3 Clocks and resets
+===================
+
+3.1 Domains
+-----------
+
+All logic runs on ``clk_i`` except the TAP controller and its registers, which
+run on ``tck_i``. Each reset is asserted asynchronously and released two
+cycles of its own clock after the pin rises. The two clocks are unrelated.
+
+3.2 Core reset alone
+--------------------
+
+A core reset ends any session and command at once and returns every core
+register to its reset value. The repair image loses its valid flag, and every
+group's repair chain is marked out of step. The macros keep their active
+repair state, because the update strobe is never pulsed by a reset. While the
+core is in reset ``pready_o`` is low, so no APB transfer completes, and no
+fuse or chain request is issued.
+
+A TAP register access that is pending during a core reset waits for the reset
+to end and then completes with the error status. It is not performed. An
+access whose request reaches the core after the core's request synchronizer
+has filled following the reset is performed normally.
+
+The first APB access after a core reset completes normally. With
+``boot_en_i`` high at the release of the core reset, the block is busy from
+the first cycle, so a write to a protected register in that cycle completes
+with ``PSLVERR`` (section 6.3).
+
+3.3 TAP reset alone
+-------------------
+
+A TAP reset (``trst_ni`` low, or five TCK cycles with ``tms_i`` high) returns
+the TAP controller to Test-Logic-Reset and the instruction register to IDCODE.
+The core keeps running. An access already handed to the core completes there
+and its response is dropped. The TAP issues no new access until the core's
+acknowledge of that access has fallen, and its register-access data register
+reads ``done = 0`` until then.
+
+4 Test path
+===========
+
+4.1 Test request
+----------------
+
+The March engine drives ``test_req_o`` from a register. Its fields, from the
+most significant bit down, are given below.
+
+======  =====  ============  ====================================================
+Bits    Width  Field         Meaning
+======  =====  ============  ====================================================
+23      1      ``active``    A session on ``group`` is in progress
+22:18   5      ``group``     Group under test
+17      1      ``valid``     An operation is issued in this cycle
+16      1      ``write``     1 write, 0 read
+15:5    11     ``addr``      Word address
+4:3     2      ``bg``        Background: 0 solid, 1 checkerboard, 2 row stripe, 3 column stripe
+2       1      ``inverse``   Data polarity of the operation
+1       1      ``eos``       End-of-session marker
+0       1      ``abort``     The marker closes an aborted session
+======  =====  ============  ====================================================
+
+The data bit of word ``a`` (row ``r``, mux ``c``) under background ``bg`` is
+``0`` for solid, ``r[0] ^ c[0]`` for checkerboard, ``r[0]`` for row stripe and
+``c[0]`` for column stripe. It is inverted when ``inverse`` is set and is
+applied to every bit of the word. A write stores that word and a read expects
+it.
+
+The marker is set on the session's last operation. An abort instead produces
+one request with ``valid = 0``, ``eos = 1`` and ``abort = 1`` in the cycle after
+the abort command is taken. ``active`` is high from the first operation of a
+session up to and including the cycle that carries its marker. When the
+fields other than ``active`` and ``group`` are not in use they are zero.
+
+4.2 Fail report
+---------------
+
+A slot's fail report, from the most significant bit down, is given below.
+
+======  =====  ============  ====================================================
+Bits    Width  Field         Meaning
+======  =====  ============  ====================================================
+46      1      ``valid``     The compared word had at least one failing bit
+45:37   9      ``row``       Physical row of the failing word
+36:34   3      ``count``     Number of failing I/Os, saturating at 5
+33:2    32     ``io``        First four failing I/Os, ascending, 8 bits each,
+                             the lowest in bits 9:2, unused entries zero
+1       1      ``eos``       Returned marker
+0       1      ``abort``     Returned abort flag
+======  =====  ============  ====================================================
+
+A report appears on ``fail_i`` exactly ``L`` cycles after the operation that
+caused it appeared on ``test_req_o``, and the marker returns the same ``L``
+cycles after the request that carried it. ``L`` is fixed for a slice.
+
+.. math::
+
+   L = 2 \cdot Depth + ReadLatMax + 3
+
+``Depth`` (1 to 3) is the number of register stages between the engine and a
+collar, applied both ways. ``ReadLatMax`` is the longest macro read latency in
+the slice, so every collar pads its own latency to it. The constant 3 is the
+collar's compare and reduction pipeline. Writes never produce a report. A
+report with ``valid = 1`` on the marker's cycle belongs to the session's last
+operation.
+
+4.3 Collar ports
+----------------
+
+``bgw_collar`` has the parameters ``Group``, ``Words``, ``Bits``, ``Depth``,
+``ReadLat`` and ``ReadLatMax``. Its ports are listed below.
+
+=================  ====  ========  ============================================
+Port               Dir   Width     Description
+=================  ====  ========  ============================================
+``clk_i``          in    1         Core clock
+``rst_ni``         in    1         Core reset, synchronized
+``test_req_i``     in    24        Broadcast test request
+``fail_o``         out   47        Fail report, zero unless this group is tested
+``func_ce_i``      in    1         Functional chip enable
+``func_we_i``      in    1         Functional write enable
+``func_addr_i``    in    log2(W)   Functional word address
+``func_wdata_i``   in    Bits      Functional write data
+``func_rdata_o``   out   Bits      Functional read data
+``func_hold_o``    out   1         Functional access refused, group under test
+``mem_ce_o``       out   1         Macro chip enable
+``mem_we_o``       out   1         Macro write enable
+``mem_addr_o``     out   log2(W)   Macro word address
+``mem_wdata_o``    out   Bits      Macro write data
+``mem_rdata_i``    in    Bits      Macro read data, ``ReadLat`` cycles after a read
+=================  ====  ========  ============================================
+
+While ``active`` is high for the collar's group, and until its marker has been
+returned, ``func_hold_o`` is high and functional accesses do not reach the
+macro. Otherwise the functional port passes through unchanged.
+
+5 Sessions
+==========
+
+5.1 Operation stream
+--------------------
+
+A session tests one group over its full depth ``N`` (1,024 words for groups 0
+to 15, 2,048 for group 16). For every background set in ``BG_MASK``, in
+ascending bit order, and for every element from 0 to ``PROG_LEN``, the engine
+visits every word in the element's address order and issues the element's
+operations 0 to ``last_op`` at each word. Exactly one operation is issued in
+every cycle from the session's first operation to its last, across element,
+direction, background and session boundaries.
+
+The address orders are defined for the up direction below. The down direction
+issues the same sequence reversed.
+
+==============  ===============================================================
+Order           Sequence of word addresses for index ``i`` from 0 to N-1
+==============  ===============================================================
+Column fast     ``i``
+Row fast        ``(i mod R) * 4 + i / R``, with ``R = N / 4`` rows
+Complement      ``i / 2`` for even ``i``, ``(N - 1) - i / 2`` for odd ``i``
+==============  ===============================================================
+
+Order code 3 is reserved and behaves as column fast.
+
+5.2 Session length
+------------------
+
+The number of operations of a session is
+``ops = |BG_MASK| * sum over elements of (last_op + 1) * N``. The ``CYCLES``
+register holds the last session's length, counted from the cycle in which its
+first operation is on ``test_req_o`` up to and including the cycle in which its
+marker is on ``fail_i``.
+
+.. math::
+
+   CYCLES = ops + L
+
+For March C- on a data group with the solid background this is
+``10 * 1,024 + L``. An aborted session does not update ``CYCLES``.
+
+5.3 Reset program
+-----------------
+
+The element registers reset to March C- with the solid background and
+``PROG_LEN = 5``.
+
+=======  =========  ======  ===================
+Element  Direction  Order   Operations
+=======  =========  ======  ===================
+0        up         column  w0
+1        up         column  r0, w1
+2        up         column  r1, w0
+3        down       column  r0, w1
+4        down       column  r1, w0
+5        up         column  r0
+=======  =========  ======  ===================
+
+6 Registers
+===========
+
+6.1 Register map
+----------------
+
+The registers are 32 bits wide and are reached from APB and from the TAP's
+register-access instruction at the same addresses.
+
+==========  ==============  ======  ===========  =======================================
+Offset      Name            Access  Reset        Description
+==========  ==============  ======  ===========  =======================================
+0x0000      ``ID``          RO      0x42475701   Block identification
+0x0004      ``CTRL``        RW      0x00000001   Bit 0 ``REPAIR_EN``: a run applies repairs
+0x0008      ``CMD``         WO      0            Command, reads as zero
+0x000C      ``STATUS``      RO      see 6.2      Busy, done, pass and state flags
+0x0010      ``ERROR``       RO      0            Last error code and fuse entry index
+0x0014      ``GROUP_MASK``  RW      0x0001FFFF   Groups to run, bit per group
+0x0018      ``BG_MASK``     RW      0x00000001   Backgrounds to run, bit per background
+0x001C      ``PROG_LEN``    RW      0x00000005   Index of the last element, bits 3:0
+0x0020      ``CYCLES``      RO      0            Length of the last complete session
+0x0024      ``IRQ_STATUS``  RW1C    0            Interrupt causes
+0x0028      ``IRQ_ENABLE``  RW      0            Interrupt enables
+0x002C      ``SUMMARY``     RO      0            Outcome of the last run
+0x0100      ``ELEM[16]``    RW      see 5.3      Element descriptors, 4 bytes apart
+0x2000      ``WIN``         RO      0            Repair window, 32 bytes per macro
+==========  ==============  ======  ===========  =======================================
+
+6.2 Fields
+----------
+
+The fields of each register are given below. Bits not listed read as zero and
+ignore writes.
+
+=================  ======  ==================================================
+Register           Bits    Field
+=================  ======  ==================================================
+``STATUS``         0       ``BUSY``: a command, the boot sequence or an abort is in progress
+``STATUS``         1       ``DONE``: the last command finished, cleared when a command starts
+``STATUS``         2       ``PASS``: the last run left no irreparable macro
+``STATUS``         3       ``IMAGE_VALID``: the repair image holds a completed fuse load
+``STATUS``         4       ``ERROR``: the last command ended with an error
+``STATUS``         5       ``BOOT_DONE``: the boot sequence has finished
+``STATUS``         6       ``ABORTED``: the last command was aborted
+``STATUS``         12:8    ``GROUP``: group of the current or last session
+``ERROR``          3:0     ``CODE``, section 6.5
+``ERROR``          15:8    ``ENTRY``: index of the first bad fuse entry
+``IRQ_STATUS``     0       ``DONE``: a command or the boot sequence finished
+``IRQ_STATUS``     1       ``ERROR``: a command ended with an error
+``IRQ_STATUS``     2       ``IRREPARABLE``: a run left an irreparable macro
+``SUMMARY``        0       ``FAULT``: a fault was found in the last run
+``SUMMARY``        1       ``REPAIRED``: spares were applied in the last run
+``SUMMARY``        2       ``IRREPARABLE``: some macro is irreparable
+``SUMMARY``        15:8    ``RETESTS``: retest sessions run, saturating at 255
+``ELEM``           0       ``DIR``: 0 up, 1 down
+``ELEM``           2:1     ``ORDER``: 0 row fast, 1 column fast, 2 complement
+``ELEM``           5:3     ``LAST_OP``: number of operations minus one
+``ELEM``           23:8    ``OPS``: operation ``k`` in bits ``9+2k:8+2k``,
+                           bit 0 write, bit 1 inverse data
+=================  ======  ==================================================
+
+``irq_o`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero. Each
+``IRQ_STATUS`` bit is set by its event and cleared by writing a one to it. An
+event and a clearing write in the same cycle leave the bit set.
+
+6.3 Commands
+------------
+
+A command is started by writing its code to ``CMD``. The codes are listed
+below.
+
+====  ================  ==========================================================
+Code  Command           Action
+====  ================  ==========================================================
+1     ``RUN``           Test every group of ``GROUP_MASK`` in ascending order
+2     ``FUSE_LOAD``     Clear the repair image, load the fuses, shift every chain
+3     ``FUSE_PROGRAM``  Append every enabled, unfused slot to the fuse store
+4     ``ABORT``         Stop the current command
+====  ================  ==========================================================
+
+The access rules are the following.
+
+- While ``BUSY`` is set, a write of any code other than ``ABORT`` to ``CMD``,
+  and any write to ``CTRL``, ``GROUP_MASK``, ``BG_MASK``, ``PROG_LEN`` or
+  ``ELEM``, completes with ``PSLVERR`` and changes nothing.
+- A write of a code other than 1 to 4 completes with ``PSLVERR`` and changes
+  nothing.
+- ``RUN`` and ``FUSE_PROGRAM`` while ``IMAGE_VALID`` is clear complete with
+  ``PSLVERR``, start nothing, and set ``ERROR.CODE`` to ``IMAGE_VALID``,
+  ``STATUS.ERROR`` and ``IRQ_STATUS.ERROR``.
+- ``ABORT`` while idle completes normally and has no effect.
+- A write to ``ID``, ``STATUS``, ``ERROR``, ``CYCLES``, ``SUMMARY`` or ``WIN``,
+  an access to an unmapped offset and a write with ``pstrb_i`` other than
+  ``0xF`` complete with ``PSLVERR`` and change nothing.
+
+``BUSY`` is set in the cycle after an accepted command and stays set until the
+command, its retests, chain shifts and fuse accesses have finished. It then
+clears, and ``DONE`` and ``IRQ_STATUS.DONE`` are set in the same cycle.
+
+6.4 Run
+-------
+
+For each group of the run the scheduler writes the free spares of the group's
+macros into collection, shifts the group's repair chain if it is out of step,
+and starts the session. Sessions of consecutive groups follow each other with
+no idle cycle between the last operation of one and the first of the next,
+whenever the next group's preparation has finished in time. When a group's
+analysis results are in, each macro's outcome is written into the repair
+image. With ``CTRL.REPAIR_EN`` set, new spares are placed into the next free
+slots of their kind, the group's chain is shifted and updated, and the group is
+retested before the next group of the mask. A retest uses only the spares still
+free, and a retest that finds new faults is analyzed and repaired again. With
+``REPAIR_EN`` clear, outcomes are recorded and nothing is applied.
+
+The outcome codes kept per macro are listed below.
+
+====  ===============  ========================================================
+Code  Name             Meaning
+====  ===============  ========================================================
+0     ``NOT_RUN``      Not tested since the last fuse load
+1     ``NO_FAULT``     No fault found
+2     ``REPAIRED``     Faults found and covered by the spares
+3     ``IRR_PARENT``   Irreparable, parent storage overflow
+4     ``IRR_CHILD``    Irreparable, child storage overflow
+5     ``IRR_MUST``     Irreparable, must-repair lines exceed the spares
+6     ``IRR_SEARCH``   Irreparable, the search found no allocation
+7     ``ABORTED``      The session was aborted
+====  ===============  ========================================================
+
+``STATUS.PASS`` and ``bisr_pass_o`` are set when no macro of the run ended
+irreparable.
+
+6.5 Error codes
+---------------
+
+The codes of ``ERROR.CODE`` are listed below. ``ERROR`` is cleared when a
+command is accepted.
+
+====  ================  ========================================================
+Code  Name              Cause
+====  ================  ========================================================
+0     ``NONE``          No error
+1     ``BUSY``          Reserved, a refused command leaves ``ERROR`` unchanged
+2     ``IMAGE_VALID``   Run or programming while the image is not valid
+3     ``FUSE_ENTRY``    Bad fuse entry, index in ``ERROR.ENTRY``
+4     ``FUSE_FULL``     Fuse store full during programming
+5     ``FUSE_VERIFY``   Second read-back mismatch during programming
+6     ``CHAIN``         Repair chain returned other bits than were shifted in
+7     ``BAD_COMMAND``   Reserved
+====  ================  ========================================================
+
+6.6 Abort
+---------
+
+``ABORT`` stops the engine at once. The engine sends the marker with the abort
+flag, every collection unit discards the bank it closes, and ``BUSY`` stays set
+until the eight markers have returned and any chain shift or fuse access in
+progress has finished. No outcome of the aborted session is recorded except
+``ABORTED`` for the macros of its group. ``STATUS.ABORTED`` is set.
+
+6.7 Repair window
+-----------------
+
+Word ``k`` of macro ``m`` is at ``0x2000 + 32 * m + 4 * k``. Words 0 to 3 are
+row slots 0 to 3 and words 4 to 7 are I/O slots 0 to 3. Each word holds the
+slot's address in bits 8:0, its enable in bit 16, its fused flag in bit 17 and
+the macro's outcome code in bits 26:24. Macro numbers above 135 are unmapped.
+A window read waits while the repair unit holds the image, and completes within
+16 cycles of its access phase.
+
+6.8 Meeting requests
+--------------------
+
+An APB access and a TAP access that reach the register file in the same cycle
+are served APB first and TAP in the next cycle, each with its own response, so
+a TAP write to the same register lands last. The window is addressed by macro
+number, so the two ports share no index state.
+
+6.9 Boot sequence
+-----------------
+
+When ``boot_en_i`` is high at the release of the core reset, the block is busy
+from the first cycle. It runs ``FUSE_LOAD``, then ``RUN`` over all 17 groups
+with repair enabled and the reset program, whatever ``CTRL`` and the masks hold.
+It then sets ``bisr_done_o``, sets ``bisr_pass_o`` to ``STATUS.PASS``, and sets
+``STATUS.BOOT_DONE`` and ``IRQ_STATUS.DONE``. ``bisr_done_o`` and
+``bisr_pass_o`` hold until the next core reset. Without ``boot_en_i`` both stay
+low.
+
+7 Repair delivery
+=================
+
+7.1 Repair register
+-------------------
+
+Each macro has a 76-bit repair register. Row slot ``k`` occupies bits
+``10k+9:10k``, with the enable in bit ``10k+9`` and the row in ``10k+8:10k``.
+I/O slot ``k`` occupies bits ``40+9k+8:40+9k``, with the enable in bit
+``40+9k+8`` and the I/O in ``40+9k+7:40+9k``. Slot ``k`` always selects spare
+``k``. When two enabled slots of one kind hold the same address, the higher
+slot wins.
+
+7.2 Chain protocol
+------------------
+
+The registers of a group form a chain of 608 bits: ``rep_sdi_o`` enters slot
+7, slot 7 feeds slot 6, and slot 0 drives ``rep_sdo_i[group]``. In every cycle
+with ``rep_shift_o[g]`` high, every macro of group ``g`` shifts its register
+one place towards bit 0, taking bit 75 from its input, and the chain's last
+bit is presented on ``rep_sdo_i[g]`` in the same cycle. A pulse on
+``rep_update_o[g]`` copies every shift register of the group into its active
+repair state. Shifting alone never changes the active state.
+
+A chain update shifts the group's 608 bits twice, slot 0 bit 0 first and slot
+7 bit 75 last. The bits returned during the second pass must equal those
+shifted in during the first, or the update ends with error ``CHAIN`` and no
+update strobe. Otherwise ``rep_update_o[g]`` pulses once after the second pass.
+
+7.3 Fuse array interface
+------------------------
+
+The fuse store holds 128 words of 32 bits. A read holds ``fuse_rd_req_o`` and
+``fuse_rd_addr_o`` until ``fuse_rd_ack_i`` is high for one cycle with the word
+on ``fuse_rd_data_i``. A program request holds ``fuse_pg_req_o``,
+``fuse_pg_addr_o`` and ``fuse_pg_data_o`` until ``fuse_pg_ack_i`` is high for
+one cycle. Programming sets to one every bit that is one in ``fuse_pg_data_o``
+and never clears a bit. At most one request of either kind is outstanding.
+
+7.4 Fuse entries
+----------------
+
+Entry ``j`` (0 to 203) occupies fuse bits ``20j+19:20j``, where fuse bit ``b``
+is bit ``b % 32`` of word ``b / 32``. Its fields are given below.
+
+=====  ==============================================================
+Bits   Field
+=====  ==============================================================
+1:0    Kind: 0 empty, 1 row, 2 I/O, 3 invalid
+9:2    Macro number
+18:10  Row or I/O address
+19     Parity, set so that a non-empty entry holds an odd number of ones
+=====  ==============================================================
+
+An entry is good when its kind is 1 or 2, its parity is odd, its macro is at
+most 135, its address is below the macro's row or I/O count, and the macro has
+a free slot of that kind. An all-zero entry is empty and is skipped. Every
+other entry is bad.
+
+7.5 Fuse load
+-------------
+
+``FUSE_LOAD`` clears every slot, fused flag and outcome in the image and marks
+every chain out of step. It then reads all 204 entries in order, and places
+each good entry into the next free slot of its kind with its fused flag set.
+Each bad entry is skipped, and the first one's index is reported in
+``ERROR.ENTRY`` with code ``FUSE_ENTRY``. The image then becomes valid and
+every chain is shifted and updated. A blank store loads as an empty, valid
+image.
+
+7.6 Fuse programming
+--------------------
+
+``FUSE_PROGRAM`` appends one entry for each enabled, unfused slot, macro by
+macro from 0 to 135 and within a macro row slots 0 to 3 then I/O slots 0 to 3.
+The first entry appended is the one after the last non-empty entry. An entry is
+written in two steps. First every bit of the entry except its kind bits is
+programmed, one request per fuse word that the entry touches, and read back.
+Then the kind bits are programmed in one final request and read back. The slot's
+fused flag is set only when every bit of the entry reads as written. On a
+mismatch, every bit of the entry is programmed, making it kind 3 and bad, and
+the slot is retried once in the next entry. A second mismatch or a full store
+stops programming with the error ``FUSE_VERIFY`` or ``FUSE_FULL`` and leaves the
+remaining slots unfused.
+
+8 Test access port
+==================
+
+8.1 Controller
+--------------
+
+The TAP follows IEEE 1149.1: all sixteen controller states, ``tms_i`` and
+``tdi_i`` sampled on the rising edge of ``tck_i``, ``tdo_o`` changed on the
+falling edge, and ``tdo_en_o`` high only in Shift-IR and Shift-DR. The
+instruction register is 4 bits long and captures ``0101``. The block has no
+boundary-scan register.
+
+8.2 Instructions
+----------------
+
+The instructions are listed below. Every other code selects BYPASS.
+
+======  ==============  ======  ===============================================
+Code    Name            Length  Data register
+======  ==============  ======  ===============================================
+0001    ``IDCODE``      32      ``IdCode``, selected after a TAP reset
+1000    ``REG_ACCESS``  48      Register access, section 8.3
+1001    ``STATUS``      8       Core status, section 8.4
+1111    ``BYPASS``      1       Captures 0
+======  ==============  ======  ===============================================
+
+8.3 Register access
+-------------------
+
+The 48-bit register-access data register is shifted least significant bit
+first. Its shifted-in fields are ``wdata`` in bits 31:0, ``addr`` in bits
+45:32, ``write`` in bit 46 and ``issue`` in bit 47. Capture-DR loads the
+result of the last completed access: its read data in bits 31:0, ``done`` in
+bit 32 and ``err`` in bit 33, with zeros above.
+
+``done`` reads 1 when no access is outstanding. At Update-DR a new access is
+issued only if ``issue`` is set and the same scan's Capture-DR saw
+``done = 1``. Otherwise the update is ignored and the earlier result is kept.
+An issued access clears ``done`` until the core's acknowledge has been
+synchronized back, and its outcome is decided in the core domain alone.
+
+8.4 Status register
+-------------------
+
+The 8-bit status data register captures, from bit 0 up: ``BUSY``, ``DONE``,
+``PASS``, ``IMAGE_VALID``, ``ERROR``, ``BOOT_DONE``, ``bisr_done_o`` and
+``bisr_pass_o``, each through a two-flop synchronizer.

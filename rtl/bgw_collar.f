@@ -1,0 +1,2 @@
+bgw_pkg.sv
+bgw_collar.sv

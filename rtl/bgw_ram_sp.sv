@@ -1,0 +1,35 @@
+// =============================================================================
+// bgw_ram_sp.sv
+// Single-port RAM wrapper, one-cycle read latency
+// =============================================================================
+
+module bgw_ram_sp #(
+  parameter int unsigned Words = 256,
+  parameter int unsigned Width = 32,
+  localparam int unsigned AddrW = $clog2(Words)
+) (
+  input  logic             clk_i,
+  input  logic             req_i,
+  input  logic             we_i,
+  input  logic [AddrW-1:0] addr_i,
+  input  logic [Width-1:0] wdata_i,
+  output logic [Width-1:0] rdata_o
+);
+
+  // Behavioural array; synthesis maps the whole wrapper to a platform macro
+  logic [Width-1:0] mem_q [Words];
+  logic [Width-1:0] rdata_q;
+
+  always_ff @(posedge clk_i) begin
+    if (req_i) begin
+      if (we_i) begin
+        mem_q[addr_i] <= wdata_i;
+      end else begin
+        rdata_q <= mem_q[addr_i];
+      end
+    end
+  end
+
+  assign rdata_o = rdata_q;
+
+endmodule
