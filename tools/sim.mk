@@ -1,0 +1,30 @@
+# =============================================================================
+# tools/sim.mk
+# Simulator, synthesis-reader and lint commands
+# =============================================================================
+
+PYTHON        ?= python3
+COCOTB_VPI    := $(shell cocotb-config --lib-name-path vpi icarus 2>/dev/null)
+COCOTB_LIBPY  := $(shell cocotb-config --libpython 2>/dev/null)
+COCOTB_ENTRY  := $(shell $(PYTHON) -m cocotb_tools.config --pygpi-entry-point 2>/dev/null)
+
+# cocotb run on the simulator
+# $(call sim_cocotb,build dir,toplevel,test modules,source arguments,seed)
+define sim_cocotb
+	@mkdir -p $(1)
+	@rm -f $(1)/results.xml
+	@echo "sim: $(2) [$(3)] in $(1)"
+	-@cd $(1) && PYGPI_PYTHON_BIN=$$(which $(PYTHON)) \
+	  COCOTB_TEST_MODULES=$(3) COCOTB_TOPLEVEL=$(2) COCOTB_RANDOM_SEED=$(5) \
+	  GPI_USERS="$(COCOTB_LIBPY);$(COCOTB_ENTRY)" \
+	  PYTHONPATH=$(CURDIR)/dv:$(CURDIR)/dv/tests:$$PYTHONPATH \
+	  BGW_ROOT=$(CURDIR) \
+	  poppy sim --top $(2) --timescale 1ns/1ps -vpi $(COCOTB_VPI) --seed $(5) \
+	    -I$(CURDIR)/rtl $(4) > sim.log 2>&1
+endef
+
+# Elaboration by the synthesis reader: no latch, loop, undriven or multiply driven net
+# $(call elab_check,top,file list)
+define elab_check
+	gatesyn lint --top $(1) --rules chip --no-latches -I rtl -F $(2)
+endef
