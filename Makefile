@@ -1,0 +1,62 @@
+# =============================================================================
+# Makefile
+# Lint, tests and elaboration of the block
+# =============================================================================
+
+include tools/sim.mk
+
+BUILD     ?= build
+SEED      ?= 1
+RTL_F     := rtl/bgw.f
+COLLAR_F  := rtl/bgw_collar.f
+RTL_FILES := $(addprefix $(CURDIR)/rtl/,$(shell cat $(RTL_F)))
+DV_FILES  := $(wildcard $(CURDIR)/dv/tb/*.sv)
+
+VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/bgw_lint.vlt
+SLANG_LINT     := slang -Irtl --error-limit=50
+
+.PHONY: all lint test elab clean
+
+all: lint test elab
+
+# -----------------------------------------------------------------------------
+# Lint of each shipped file list
+# -----------------------------------------------------------------------------
+lint:
+	$(VERILATOR_LINT) -F $(RTL_F) --top-module bgw_top
+	$(VERILATOR_LINT) -F $(COLLAR_F) --top-module bgw_collar
+	$(VERILATOR_LINT) -F $(COLLAR_F) --top-module bgw_collar \
+	  -GWords=2048 -GBits=72 -GDepth=3 -GReadLat=2 -GReadLatMax=2
+	$(SLANG_LINT) -F $(RTL_F) --top bgw_top
+	$(SLANG_LINT) -F $(COLLAR_F) --top bgw_collar
+
+# -----------------------------------------------------------------------------
+# Tests: one cocotb suite a line, each in its own build folder
+# suite name | toplevel | test modules | extra sources and parameters
+# -----------------------------------------------------------------------------
+SUITES :=
+
+define suite
+SUITES += $(1)
+.PHONY: test-$(1)
+test-$(1):
+	$$(call sim_cocotb,$(BUILD)/$(1),$(2),$(3),$(RTL_FILES) $(4),$(SEED))
+	@$(PYTHON) dv/check_results.py $(BUILD)/$(1)/results.xml
+endef
+
+include dv/suites.mk
+
+test:
+	@rc=0; for s in $(SUITES); do $(MAKE) --no-print-directory test-$$s || rc=1; done; \
+	  $(PYTHON) dv/check_results.py $(foreach s,$(SUITES),$(BUILD)/$(s)/results.xml); \
+	  exit $$rc
+
+# -----------------------------------------------------------------------------
+# Elaboration by the synthesis reader
+# -----------------------------------------------------------------------------
+elab:
+	$(call elab_check,bgw_top,$(RTL_F))
+	$(call elab_check,bgw_collar,$(COLLAR_F))
+
+clean:
+	rm -rf $(BUILD)
