@@ -444,8 +444,12 @@ Code  Name              Cause
 ``ABORT`` stops the engine at once. The engine sends the marker with the abort
 flag, every collection unit discards the bank it closes, and ``BUSY`` stays set
 until the eight markers have returned and any chain shift or fuse access in
-progress has finished. No outcome of the aborted session is recorded except
-``ABORTED`` for the macros of its group. ``STATUS.ABORTED`` is set.
+progress has finished. The macros of the aborted group get the outcome
+``ABORTED``. A session of another group whose marker returned before the abort
+is analyzed and its outcomes are recorded, but no spares are applied after an
+abort. ``STATUS.ABORTED`` is set. An abort during ``FUSE_LOAD`` leaves the image
+not valid, and an abort during ``FUSE_PROGRAM`` stops after the entry in
+progress has been finished.
 
 6.7 Repair window
 -----------------

@@ -134,7 +134,7 @@ package bgw_pkg;
     RepCmdPrepare = 3'd1,
     RepCmdMerge   = 3'd2,
     RepCmdProgram = 3'd3,
-    RepCmdShift   = 3'd4
+    RepCmdAbort   = 3'd4
   } bgw_rep_cmd_e;
 
   // Error codes reported in the ERROR register
@@ -224,7 +224,6 @@ package bgw_pkg;
     logic        parent_overflow;
     logic        child_overflow;
     logic        must_overflow;
-    logic        aborted;
   } bgw_bank_hdr_t;
 
   // ---------------------------------------------------------------------------
