@@ -15,9 +15,12 @@ DV_FILES  := $(wildcard $(CURDIR)/dv/tb/*.sv)
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/bgw_lint.vlt
 SLANG_LINT     := slang -Irtl --error-limit=50
 
-.PHONY: all lint test elab clean
+.PHONY: all ci lint test elab clean
 
 all: lint test elab
+
+# Everything continuous integration runs
+ci: lint test elab
 
 # -----------------------------------------------------------------------------
 # Lint of each shipped file list

@@ -1,2 +1,14 @@
 `verilator_config
 // Lint waivers, each with its reason
+
+// The package holds the slice's constants for every unit and the testbench
+lint_off -rule UNUSEDPARAM -file "*/bgw_pkg.sv"
+
+// Helper functions take whole row and mux fields and use only their low bits
+lint_off -rule UNUSEDSIGNAL -file "*/bgw_pkg.sv"
+
+// Field names such as abort are not C++ identifiers in this flow
+lint_off -rule SYMRSVDWORD
+
+// The assertion macros read each domain's reset in their disable condition
+lint_off -rule SYNCASYNCNET
