@@ -16,11 +16,12 @@ define sim_cocotb
 	@echo "sim: $(2) [$(3)] in $(1)"
 	-@cd $(1) && PYGPI_PYTHON_BIN=$$(which $(PYTHON)) \
 	  COCOTB_TEST_MODULES=$(3) COCOTB_TOPLEVEL=$(2) COCOTB_RANDOM_SEED=$(5) \
+	  COCOTB_TEST_FILTER='$(TEST_FILTER)' \
 	  GPI_USERS="$(COCOTB_LIBPY);$(COCOTB_ENTRY)" \
 	  PYTHONPATH=$(CURDIR)/dv:$(CURDIR)/dv/tests:$$PYTHONPATH \
 	  BGW_ROOT=$(CURDIR) \
 	  poppy sim --top $(2) --timescale 1ns/1ps -vpi $(COCOTB_VPI) --seed $(5) \
-	    -I$(CURDIR)/rtl $(4) > sim.log 2>&1
+	    -I$(RTL_DIR) $(4) > sim.log 2>&1
 endef
 
 # Elaboration by the synthesis reader: no latch, loop, undriven or multiply driven net
