@@ -4,23 +4,25 @@
 # =============================================================================
 
 include tools/sim.mk
+include tools/synth.mk
 
 BUILD     ?= build
 SEED      ?= 1
+RTL_DIR   ?= $(CURDIR)/rtl
 RTL_F     := rtl/bgw.f
 COLLAR_F  := rtl/bgw_collar.f
-RTL_FILES := $(addprefix $(CURDIR)/rtl/,$(shell cat $(RTL_F)))
+RTL_FILES := $(addprefix $(RTL_DIR)/,$(shell cat $(RTL_F)))
 DV_FILES  := $(wildcard $(CURDIR)/dv/tb/*.sv)
 
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/bgw_lint.vlt
 SLANG_LINT     := slang -Irtl --error-limit=50
 
-.PHONY: all ci lint test elab clean
+.PHONY: all ci lint test elab mutants clean
 
 all: lint test elab
 
 # Everything continuous integration runs
-ci: lint test elab
+ci: lint test elab mutants
 
 # -----------------------------------------------------------------------------
 # Lint of each shipped file list
@@ -60,6 +62,18 @@ test:
 elab:
 	$(call elab_check,bgw_top,$(RTL_F))
 	$(call elab_check,bgw_collar,$(COLLAR_F))
+
+# -----------------------------------------------------------------------------
+# Mutants of the units whose own tests pass
+# -----------------------------------------------------------------------------
+MUTANT_UNITS ?=
+
+mutants:
+	@if [ -n "$(strip $(MUTANT_UNITS))" ]; then \
+	  $(PYTHON) dv/mutants/mutants.py run --units $(MUTANT_UNITS); \
+	else \
+	  echo "mutants: no unit enabled yet"; \
+	fi
 
 clean:
 	rm -rf $(BUILD)

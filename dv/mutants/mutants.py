@@ -1,0 +1,213 @@
+#!/usr/bin/env python3
+# =============================================================================
+# mutants.py
+# Draw and run one-line RTL mutants
+# =============================================================================
+"""Deliberate one-line faults planted in copies of the RTL.
+
+draw  picks lines with shuf from a fixed random source and adds rows to the
+      table; rows already in the table are kept as they are.
+run   applies each row of the enabled units to a copy of rtl/ and runs the
+      row's test on it. A row whose test fails is killed. A build error or a
+      missing results file is reported as such and is never a kill.
+"""
+
+import argparse
+import csv
+import hashlib
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = Path(__file__).resolve().parent / "mutants.tsv"
+FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "suite", "test", "waiver"]
+
+# Fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"(?<![<>=!])<(?![<=])", "<="),
+    (r"(?<![<>=!])>(?![>=])", ">="),
+    (r"\+ 1'b1", "- 1'b1"),
+    (r"\+ 1\b", "- 1"),
+    (r"!(?=[A-Za-z_(])", ""),
+    (r"~(?=[A-Za-z_(])", ""),
+    (r"'0\b", "'1"),
+    (r"(?<![&|])&(?![&=])", "|"),
+    (r"(?<![&|])\|(?![|=])", "&"),
+]
+
+CONTROL_WORDS = re.compile(
+    r"state|valid|ready|req|ack|done|busy|start|enable|_en\b|pending|count|last|"
+    r"issue|eos|abort|free|open|frozen|shift|update|err"
+)
+
+# Units, their files and the suite and test filter that must catch a mutant
+UNITS = {
+    "march": ("bgw_march", "slice_d1", ""),
+    "collar": ("bgw_collar", "slice_d3", ""),
+    "collect": ("bgw_collect", "analyze", ""),
+    "analyze": ("bgw_analyze", "analyze", ""),
+    "regs": ("bgw_regs", "slice_d1", ""),
+    "repair": ("bgw_repair|bgw_fuse|bgw_chain", "repair", ""),
+    "tap": ("bgw_tap", "tap", ""),
+}
+
+
+def unit_of(path):
+    for unit, (pattern, _, _) in UNITS.items():
+        if re.match(pattern, path.name):
+            return unit
+    return None
+
+
+def candidate_lines():
+    """Lines of logic in the unit files that some operator changes."""
+    out = []
+    for path in sorted((ROOT / "rtl").glob("bgw_*.sv")):
+        unit = unit_of(path)
+        if unit is None or path.name.endswith("_pkg.sv"):
+            continue
+        in_block_comment = False
+        for number, text in enumerate(path.read_text().splitlines(), start=1):
+            code = text.split("//", 1)[0]
+            if "/*" in code:
+                in_block_comment = True
+            if in_block_comment:
+                if "*/" in code:
+                    in_block_comment = False
+                continue
+            stripped = code.strip()
+            if not stripped or stripped.startswith("`") or stripped.startswith("localparam"):
+                continue
+            if re.match(r"(input|output|logic|parameter|typedef|import|module)\b", stripped):
+                continue
+            if mutate(code) is None:
+                continue
+            kind = "control" if CONTROL_WORDS.search(code) else "data"
+            out.append((unit, path.relative_to(ROOT).as_posix(), number, kind, text))
+    return out
+
+
+def mutate(text):
+    code, sep, comment = text.partition("//")
+    for pattern, replacement in OPERATORS:
+        new_code, count = re.subn(pattern, replacement, code, count=1)
+        if count and new_code != code:
+            return new_code + sep + comment
+    return None
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    with TABLE.open() as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def write_table(rows):
+    with TABLE.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def shuf(items, count, seed):
+    """shuf with a byte stream made from the seed, so a draw can be repeated."""
+    source = ROOT / "build" / "mutants" / f"random_source_{seed}.bin"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    stream = b"".join(hashlib.sha256(f"{seed}:{block}".encode()).digest()
+                      for block in range(4096))
+    source.write_bytes(stream)
+    keys = "\n".join(str(index) for index in range(len(items)))
+    result = subprocess.run(
+        ["shuf", "-n", str(count), f"--random-source={source}"],
+        input=keys, capture_output=True, text=True, check=True)
+    return [items[int(line)] for line in result.stdout.split()]
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], int(row["line"])) for row in rows}
+    pool = [c for c in candidate_lines() if (c[1], c[2]) not in taken]
+    picked = []
+    for kind in ("control", "data"):
+        picked += shuf([c for c in pool if c[3] == kind], args.count // 2, args.seed)
+    next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
+    for unit, file, number, kind, text in picked:
+        _, suite, test = UNITS[unit]
+        rows.append({
+            "id": f"M{next_id:02d}", "unit": unit, "file": file, "line": number,
+            "class": kind, "old": text.strip(), "new": mutate(text).strip(),
+            "suite": suite, "test": test, "waiver": "",
+        })
+        next_id += 1
+    write_table(rows)
+    print(f"{len(picked)} rows added, {len(rows)} in the table")
+
+
+def run(args):
+    rows = [row for row in read_table() if row["unit"] in args.units]
+    if args.only:
+        rows = [row for row in rows if row["id"] in args.only]
+    killed = survived = broken = 0
+    for row in rows:
+        work = ROOT / "build" / "mutants" / row["id"]
+        if work.exists():
+            shutil.rmtree(work)
+        shutil.copytree(ROOT / "rtl", work / "rtl")
+        target = work / row["file"].replace("rtl/", "rtl/", 1)
+        lines = target.read_text().splitlines(keepends=True)
+        index = int(row["line"]) - 1
+        if index >= len(lines) or lines[index].strip() != row["old"]:
+            print(f"{row['id']}: line gone ({row['file']}:{row['line']})")
+            broken += 1
+            continue
+        indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+        lines[index] = indent + row["new"] + "\n"
+        target.write_text("".join(lines))
+        command = ["make", "--no-print-directory", f"test-{row['suite']}",
+                   f"RTL_DIR={work / 'rtl'}", f"BUILD={work / 'build'}",
+                   f"TEST_FILTER={row['test']}"]
+        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+        results = work / "build" / row["suite"] / "results.xml"
+        if not results.exists():
+            print(f"{row['id']}: no results (build error or crash), not a kill")
+            broken += 1
+        elif result.returncode != 0:
+            print(f"{row['id']}: killed by {row['suite']} {row['test']}".rstrip())
+            killed += 1
+        elif row["waiver"]:
+            print(f"{row['id']}: survived, waived: {row['waiver']}")
+        else:
+            print(f"{row['id']}: SURVIVED {row['file']}:{row['line']}: {row['new']}")
+            survived += 1
+    print(f"mutants: {killed} killed, {survived} survived, {broken} not run")
+    return 1 if survived or broken else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    sub = parser.add_subparsers(dest="command", required=True)
+    p_draw = sub.add_parser("draw")
+    p_draw.add_argument("--count", type=int, default=30)
+    p_draw.add_argument("--seed", default="1")
+    p_run = sub.add_parser("run")
+    p_run.add_argument("--units", nargs="+", required=True)
+    p_run.add_argument("--only", nargs="*")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
