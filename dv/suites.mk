@@ -2,3 +2,8 @@
 # dv/suites.mk
 # cocotb suites run by make test
 # =============================================================================
+# Unit tests of the March engine and the collar
+$(eval $(call suite,march_unit,tb_march_unit,unit.test_march_unit,$(CURDIR)/dv/tb/tb_march_unit.sv))
+$(eval $(call suite,collar_unit_data,tb_collar_unit,unit.test_collar_unit,$(RTL_DIR)/bgw_collar.sv $(CURDIR)/dv/tb/tb_collar_unit.sv -GGroup=3))
+$(eval $(call suite,collar_unit_tag,tb_collar_unit,unit.test_collar_unit,$(RTL_DIR)/bgw_collar.sv $(CURDIR)/dv/tb/tb_collar_unit.sv -GGroup=16 -GWords=2048 -GBits=72 -GDepth=3 -GReadLat=2 -GReadLatMax=2))
+$(eval $(call suite,collar_unit_pad,tb_collar_unit,unit.test_collar_unit,$(RTL_DIR)/bgw_collar.sv $(CURDIR)/dv/tb/tb_collar_unit.sv -GGroup=5 -GDepth=2 -GReadLat=1 -GReadLatMax=3))
