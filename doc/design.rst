@@ -19,9 +19,12 @@ handshake into the core clock domain.
 ``start_valid_o``/``start_ready_i`` carry one session start with its group.
 The engine accepts a start while idle, and also one start while a session
 runs, which then begins in the cycle after the running session's last
-operation. ``abort_o`` is a one-cycle pulse. The engine stops issuing at once,
-drops a pending start and sends the abort marker in the next cycle. ``busy_o``
-is high while a session runs or is pending.
+operation. ``abort_o`` is a one-cycle pulse. It acts on the oldest accepted
+session whose marker has not yet been issued, counting a start accepted in the
+same cycle, and the next cycle carries that session's abort marker. Any other
+accepted start is dropped without a marker. ``busy_o`` is high from the cycle
+after a start is accepted through the cycle in which its marker is on
+``req_o``.
 
 1.2 Collection banks
 --------------------

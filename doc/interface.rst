@@ -195,7 +195,8 @@ collar, applied both ways. ``ReadLatMax`` is the longest macro read latency in
 the slice, so every collar pads its own latency to it. The constant 3 is the
 collar's compare and reduction pipeline. Writes never produce a report. A
 report with ``valid = 1`` on the marker's cycle belongs to the session's last
-operation.
+operation. When ``valid = 0`` the fields ``row``, ``count`` and ``io`` are zero,
+while ``eos`` and ``abort`` are carried in any case.
 
 4.3 Collar ports
 ----------------
@@ -223,9 +224,12 @@ Port               Dir   Width     Description
 ``mem_rdata_i``    in    Bits      Macro read data, ``ReadLat`` cycles after a read
 =================  ====  ========  ============================================
 
-While ``active`` is high for the collar's group, and until its marker has been
-returned, ``func_hold_o`` is high and functional accesses do not reach the
-macro. Otherwise the functional port passes through unchanged.
+``func_hold_o`` is high in cycle ``t + 1`` when ``test_req_i`` is active for
+the collar's group in cycle ``t``, or when a marker of that group taken at or
+before ``t`` has not yet appeared on ``fail_o``. While it is high, functional
+accesses are dropped and ``func_rdata_o`` shows the macro's read data, test
+reads included. While it is low, the functional port passes through
+unchanged. ``ReadLat`` must lie between 1 and ``ReadLatMax``.
 
 5 Sessions
 ==========
@@ -252,7 +256,13 @@ Row fast        ``(i mod R) * 4 + i / R``, with ``R = N / 4`` rows
 Complement      ``i / 2`` for even ``i``, ``(N - 1) - i / 2`` for odd ``i``
 ==============  ===============================================================
 
-Order code 3 is reserved and behaves as column fast.
+Order code 3 is reserved and behaves as column fast. With ``BG_MASK = 0`` a
+session has no operation, and its only request is its marker (``active = 1``,
+``valid = 0``, ``eos = 1``), so ``CYCLES = L``.
+
+When the engine is idle, a session's first operation is on ``test_req_o`` in
+the cycle after the scheduler starts it. A session started while another runs
+begins in the cycle after the running session's last operation.
 
 5.2 Session length
 ------------------
