@@ -21,7 +21,7 @@ define sim_cocotb
 	  PYTHONPATH=$(CURDIR)/dv:$(CURDIR)/dv/tests:$$PYTHONPATH \
 	  BGW_ROOT=$(CURDIR) \
 	  poppy sim --top $(2) --timescale 1ns/1ps -vpi $(COCOTB_VPI) --seed $(5) \
-	    -I$(RTL_DIR) $(4) > sim.log 2>&1
+	    -I$(RTL_DIR) $(4) > sim.log 2>&1; echo $$? > sim.rc
 endef
 
 # Elaboration by the synthesis reader: no latch, loop, undriven or multiply driven net
