@@ -5,12 +5,19 @@
 # =============================================================================
 """Reads cocotb result files and prints one 'N passed, N failed' line.
 
-Tests named in dv/known_failures.txt are reported but do not fail the run.
+Every failed concurrent assertion in the run's sim.log counts as a failure.
+Tests named in dv/known_failures.txt, and assertions named there as
+assert:NAME, are reported but do not fail the run.
 """
 
+import re
 import sys
 import xml.etree.ElementTree as ET
 from pathlib import Path
+
+
+# The simulator reports a failed concurrent assertion on a line of its own
+ASSERTION = re.compile(r"^ERROR: .*: assertion (\S+) failed")
 
 
 def load_known(path):
@@ -50,6 +57,17 @@ def main():
                 print(f"FAILED: {test}")
         if count == 0:
             problems.append(f"{name}: no test ran")
+        log = path.with_name("sim.log")
+        for line in log.read_text(errors="replace").splitlines() if log.exists() else []:
+            match = ASSERTION.match(line)
+            if match is None:
+                continue
+            if f"assert:{match.group(1)}" in known:
+                known_failed += 1
+                print(f"known failure: {line.strip()}")
+            else:
+                failed += 1
+                print(f"FAILED: {line.strip()}")
     for problem in problems:
         print(f"ERROR: {problem}")
     print(f"{passed} passed, {failed + known_failed} failed")
