@@ -7,3 +7,6 @@ $(eval $(call suite,march_unit,tb_march_unit,unit.test_march_unit,$(CURDIR)/dv/t
 $(eval $(call suite,collar_unit_data,tb_collar_unit,unit.test_collar_unit,$(RTL_DIR)/bgw_collar.sv $(CURDIR)/dv/tb/tb_collar_unit.sv -GGroup=3))
 $(eval $(call suite,collar_unit_tag,tb_collar_unit,unit.test_collar_unit,$(RTL_DIR)/bgw_collar.sv $(CURDIR)/dv/tb/tb_collar_unit.sv -GGroup=16 -GWords=2048 -GBits=72 -GDepth=3 -GReadLat=2 -GReadLatMax=2))
 $(eval $(call suite,collar_unit_pad,tb_collar_unit,unit.test_collar_unit,$(RTL_DIR)/bgw_collar.sv $(CURDIR)/dv/tb/tb_collar_unit.sv -GGroup=5 -GDepth=2 -GReadLat=1 -GReadLatMax=3))
+# Unit smoke tests of the analyzer at both sizes
+$(eval $(call suite,analyze_smoke,tb_analyze_unit,unit.test_analyze_smoke,$(CURDIR)/dv/tb/tb_analyze_unit.sv))
+$(eval $(call suite,analyze_smoke_small,tb_analyze_unit,unit.test_analyze_smoke,$(CURDIR)/dv/tb/tb_analyze_unit.sv -GRs=2 -GCs=2))

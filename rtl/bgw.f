@@ -4,6 +4,7 @@ bgw_rst_sync.sv
 bgw_ram_sp.sv
 bgw_march.sv
 bgw_collect.sv
+bgw_analyze_node.sv
 bgw_analyze.sv
 bgw_repair.sv
 bgw_regs.sv
