@@ -297,6 +297,36 @@ Element  Direction  Order   Operations
 5        up         column  r0
 =======  =========  ======  ===================
 
+5.4 Analysis outcome
+--------------------
+
+Each macro's faults are collected during its session and analyzed once its
+marker has returned. The outcome is decided in the order below.
+
+#. A parent storage overflow gives ``IRR_PARENT``.
+#. A child storage overflow gives ``IRR_CHILD``.
+#. Committed must-repair rows above the free spare rows, or committed
+   must-repair I/Os above the free spare I/Os, give ``IRR_MUST``.
+#. A session that stored no fault gives ``NO_FAULT``.
+#. Otherwise the search decides between ``REPAIRED`` and ``IRR_SEARCH``.
+
+A repaired result uses the fewest spares that cover every stored fault. The
+search numbers the stored faults with the parent entries first and the children
+after them, and always branches on the first uncovered fault ``f``. With ``nr``
+and ``ni`` the uncovered faults on the row and the I/O of ``f``, and ``R`` and
+``C`` the spare rows and I/Os still free, the row is forced when ``nr > C`` and
+the I/O is forced when ``ni > R``. The row branch exists when ``R > 0`` and the
+I/O is not forced unless the row is forced too. The I/O branch exists when
+``C > 0`` and the row is not forced. The row branch is tried first when
+``nr >= ni``. Among the allocations with the fewest spares, the analyzer
+returns the one that a sequential depth-first walk of this tree reaches first.
+Which of several minimum allocations is returned therefore depends on the order
+of the stored entries, so a testbench checks the count and the coverage of a
+result, not its choice.
+
+The analysis of a group ends at most 160 cycles after the last compare of its
+session at collar depth 3.
+
 6 Registers
 ===========
 
