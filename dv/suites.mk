@@ -10,3 +10,6 @@ $(eval $(call suite,collar_unit_pad,tb_collar_unit,unit.test_collar_unit,$(RTL_D
 # Unit smoke tests of the analyzer at both sizes
 $(eval $(call suite,analyze_smoke,tb_analyze_unit,unit.test_analyze_smoke,$(CURDIR)/dv/tb/tb_analyze_unit.sv))
 $(eval $(call suite,analyze_smoke_small,tb_analyze_unit,unit.test_analyze_smoke,$(CURDIR)/dv/tb/tb_analyze_unit.sv -GRs=2 -GCs=2))
+# Unit smoke tests of collection at both sizes
+$(eval $(call suite,collect,tb_collect,unit.test_collect_smoke,$(CURDIR)/dv/tb/tb_collect.sv))
+$(eval $(call suite,collect_small,tb_collect,unit.test_collect_smoke,$(CURDIR)/dv/tb/tb_collect.sv -GRs=2 -GCs=2))

@@ -3,6 +3,9 @@ bgw_sync.sv
 bgw_rst_sync.sv
 bgw_ram_sp.sv
 bgw_march.sv
+bgw_collect_pkg.sv
+bgw_collect_match.sv
+bgw_collect_decide.sv
 bgw_collect.sv
 bgw_analyze_node.sv
 bgw_analyze.sv
