@@ -297,6 +297,32 @@ Element  Direction  Order   Operations
 5        up         column  r0
 =======  =========  ======  ===================
 
+5.3 Collection
+--------------
+
+Each slot stores the faults of its macro's session in eight parent entries and
+24 child entries, judged against the free spare rows ``ar`` and spare I/Os
+``ac`` of that macro. A report is handled by the rules below.
+
+- A report on a committed must-repair row is dropped, and its I/Os on committed
+  must-repair I/Os are dropped. Faults already stored are dropped.
+- A report whose count is above ``ac``, or saturated at 5, commits its row.
+  The count is taken as delivered, including I/Os on committed lines and
+  faults already stored.
+- Otherwise a row with more stored and new faults than ``ac`` is committed,
+  and so is an I/O with more stored and new faults than ``ar``. Line counts
+  include every stored parent fault and child, also on committed lines. A row
+  or I/O is committed only by a report that adds a new fault on it, and a
+  report whose row is committed by the count rule has no I/O judged.
+- A commit frees every child on the committed line.
+- New faults are placed one at a time by ascending I/O. A fault on a parent's
+  row becomes that parent's row child, else one on a parent's I/O becomes an
+  I/O child, else it becomes a parent.
+- The first step of a report that finds no free entry, or that commits more
+  rows than ``ar`` or more I/Os than ``ac``, makes the macro irreparable
+  early. The report stores nothing more, and later reports of the session are
+  ignored.
+
 5.4 Analysis outcome
 --------------------
 
