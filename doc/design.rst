@@ -35,8 +35,9 @@ and otherwise makes a free bank pending, clearing its contents. The pending
 bank opens at the marker that closes the open bank, or at once when no bank is
 open. Reports are stored into the open bank. A marker closes the open bank. A
 normal marker freezes it, and an abort marker frees it. ``idle_free_o`` is high
-while a bank is free or pending, so the scheduler issues ``Prepare`` for a
-session only then. ``bank_valid_o`` is high while a frozen bank waits, the
+while a bank is free or pending and no marker is on ``fail_i`` or inside the
+collection pipeline, so the scheduler issues ``Prepare`` for a session only
+then. ``bank_valid_o`` is high while a frozen bank waits, the
 oldest first, and ``bank_release_i`` frees it.
 
 1.3 Analysis result

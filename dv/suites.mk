@@ -2,6 +2,7 @@
 # dv/suites.mk
 # cocotb suites run by make test
 # =============================================================================
+$(eval $(call suite,analyze,tb_analyze,test_analyze,$(CURDIR)/dv/tb/tb_analyze.sv))
 # Unit tests of the March engine and the collar
 $(eval $(call suite,march_unit,tb_march_unit,unit.test_march_unit,$(CURDIR)/dv/tb/tb_march_unit.sv))
 $(eval $(call suite,collar_unit_data,tb_collar_unit,unit.test_collar_unit,$(RTL_DIR)/bgw_collar.sv $(CURDIR)/dv/tb/tb_collar_unit.sv -GGroup=3))

@@ -9,32 +9,32 @@ module bgw_collect
   import bgw_pkg::*;
   import bgw_collect_pkg::*;
 #(
-  parameter int unsigned  Rs  = SpareRows,
-  parameter int unsigned  Cs  = SpareIos,
-  localparam int unsigned Np  = Rs + Cs,
-  localparam int unsigned Nc  = Rs * (Cs - 1) + Cs * (Rs - 1)
+    parameter  int unsigned Rs = SpareRows,
+    parameter  int unsigned Cs = SpareIos,
+    localparam int unsigned Np = Rs + Cs,
+    localparam int unsigned Nc = Rs * (Cs - 1) + Cs * (Rs - 1)
 ) (
-  input  logic          clk_i,
-  input  logic          rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Fail report of this slot
-  input  bgw_fail_t     fail_i,
+    // Fail report of this slot
+    input bgw_fail_t fail_i,
 
-  // Free spares of the next session, written into the idle bank
-  input  logic          spares_valid_i,
-  input  bgw_spares_t   spares_i,
-  output logic          idle_free_o,
+    // Free spares of the next session, written into the idle bank
+    input  logic        spares_valid_i,
+    input  bgw_spares_t spares_i,
+    output logic        idle_free_o,
 
-  // Session end
-  output logic          eos_o,
-  output logic          eos_abort_o,
+    // Session end
+    output logic eos_o,
+    output logic eos_abort_o,
 
-  // Frozen bank towards the analyzer
-  output logic          bank_valid_o,
-  output bgw_bank_hdr_t bank_hdr_o,
-  output bgw_parent_t   bank_parent_o [Np],
-  output bgw_child_t    bank_child_o  [Nc],
-  input  logic          bank_release_i
+    // Frozen bank towards the analyzer
+    output logic          bank_valid_o,
+    output bgw_bank_hdr_t bank_hdr_o,
+    output bgw_parent_t   bank_parent_o [Np],
+    output bgw_child_t    bank_child_o  [Nc],
+    input  logic          bank_release_i
 );
 
   localparam int unsigned CntW = $clog2(Np + Nc + ReportIos + 1);
@@ -42,29 +42,29 @@ module bgw_collect
   // ---------------------------------------------------------------------------
   // Bank storage
   // ---------------------------------------------------------------------------
-  bgw_bank_state_e       state_q         [NumBanks];
-  bgw_bank_hdr_t         hdr_q           [NumBanks];
-  bgw_parent_t           parent_q        [NumBanks][Np];
-  logic [Nc-1:0]         child_valid_q   [NumBanks];
-  logic [Nc-1:0]         child_on_row_q  [NumBanks];
-  logic [ParentIdxW-1:0] child_parent_q  [NumBanks][Nc];
-  logic [RowW-1:0]       child_row_q     [NumBanks][Nc];
-  logic [IoW-1:0]        child_io_q      [NumBanks][Nc];
-  logic                  first_frozen_q;
+  bgw_bank_state_e                  state_q        [NumBanks];
+  bgw_bank_hdr_t                    hdr_q          [NumBanks];
+  bgw_parent_t                      parent_q       [NumBanks] [Np];
+  logic            [        Nc-1:0] child_valid_q  [NumBanks];
+  logic            [        Nc-1:0] child_on_row_q [NumBanks];
+  logic            [ParentIdxW-1:0] child_parent_q [NumBanks] [Nc];
+  logic            [      RowW-1:0] child_row_q    [NumBanks] [Nc];
+  logic            [       IoW-1:0] child_io_q     [NumBanks] [Nc];
+  logic                             first_frozen_q;
 
   // ---------------------------------------------------------------------------
   // Bank state decode
   // ---------------------------------------------------------------------------
-  logic [NumBanks-1:0] bank_free;
-  logic [NumBanks-1:0] bank_pending;
-  logic [NumBanks-1:0] bank_open;
-  logic [NumBanks-1:0] bank_frozen;
-  logic                has_open;
-  logic                has_pending;
-  logic                open_idx;
-  logic                pending_idx;
-  logic                free_idx;
-  logic                present_idx;
+  logic            [  NumBanks-1:0] bank_free;
+  logic            [  NumBanks-1:0] bank_pending;
+  logic            [  NumBanks-1:0] bank_open;
+  logic            [  NumBanks-1:0] bank_frozen;
+  logic                             has_open;
+  logic                             has_pending;
+  logic                             open_idx;
+  logic                             pending_idx;
+  logic                             free_idx;
+  logic                             present_idx;
 
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
@@ -100,17 +100,17 @@ module bgw_collect
   // ---------------------------------------------------------------------------
   // The lookup reads the bank that will be open when the report reaches the
   // update stage, so a report right behind a marker already sees its new bank.
-  logic                 b_valid_q;
-  logic                 b_eos_q;
-  logic                 b_abort_q;
-  logic [RowW-1:0]      b_row_q;
-  logic [FailCountW-1:0] b_count_q;
-  logic [ReportIos-1:0][IoW-1:0] b_io_q;
-  logic [ReportIos-1:0] b_io_valid_q;
+  logic                           b_valid_q;
+  logic                           b_eos_q;
+  logic                           b_abort_q;
+  logic [      RowW-1:0]          b_row_q;
+  logic [FailCountW-1:0]          b_count_q;
+  logic [ ReportIos-1:0][IoW-1:0] b_io_q;
+  logic [ ReportIos-1:0]          b_io_valid_q;
 
-  logic                 lookup_idx;
-  logic                 lookup_fwd;
-  logic [ReportIos-1:0] lookup_io_valid;
+  logic                           lookup_idx;
+  logic                           lookup_fwd;
+  logic [ ReportIos-1:0]          lookup_io_valid;
 
   assign lookup_idx = (has_open && !b_eos_q) ? open_idx : pending_idx;
   assign lookup_fwd = b_valid_q && has_open && !b_eos_q;
@@ -124,57 +124,57 @@ module bgw_collect
   logic                                a_row_must;
   logic [ReportIos-1:0]                a_io_must;
   logic [ReportIos-1:0]                a_stored;
-  logic [Np-1:0]                       a_par_row_hit;
-  logic [ReportIos-1:0][Np-1:0]        a_par_io_hit;
-  logic [CntW-1:0]                     a_row_count;
-  logic [ReportIos-1:0][CntW-1:0]      a_io_count;
-  logic [Nc-1:0]                       a_child_on_row;
-  logic [ReportIos-1:0][Nc-1:0]        a_child_on_io;
+  logic [       Np-1:0]                a_par_row_hit;
+  logic [ReportIos-1:0][       Np-1:0] a_par_io_hit;
+  logic [     CntW-1:0]                a_row_count;
+  logic [ReportIos-1:0][     CntW-1:0] a_io_count;
+  logic [       Nc-1:0]                a_child_on_row;
+  logic [ReportIos-1:0][       Nc-1:0] a_child_on_io;
   logic                                a_same_row;
   logic [ReportIos-1:0][ReportIos-1:0] a_same_io;
   logic [ReportIos-1:0]                a_cross_row;
   logic [ReportIos-1:0]                a_cross_io;
 
   bgw_collect_match #(
-    .Np   (Np),
-    .Nc   (Nc),
-    .CntW (CntW)
+      .Np  (Np),
+      .Nc  (Nc),
+      .CntW(CntW)
   ) u_match (
-    .row_i           (report_q.row),
-    .io_i            (report_q.io),
-    .io_valid_i      (lookup_io_valid),
-    .prev_valid_i    (lookup_fwd),
-    .prev_row_i      (b_row_q),
-    .prev_io_i       (b_io_q),
-    .prev_io_valid_i (b_io_valid_q),
-    .parent_i        (parent_q[lookup_idx]),
-    .child_valid_i   (child_valid_q[lookup_idx]),
-    .child_row_i     (child_row_q[lookup_idx]),
-    .child_io_i      (child_io_q[lookup_idx]),
-    .row_must_o      (a_row_must),
-    .io_must_o       (a_io_must),
-    .stored_o        (a_stored),
-    .par_row_hit_o   (a_par_row_hit),
-    .par_io_hit_o    (a_par_io_hit),
-    .row_count_o     (a_row_count),
-    .io_count_o      (a_io_count),
-    .child_on_row_o  (a_child_on_row),
-    .child_on_io_o   (a_child_on_io),
-    .same_row_o      (a_same_row),
-    .same_io_o       (a_same_io),
-    .cross_row_o     (a_cross_row),
-    .cross_io_o      (a_cross_io)
+      .row_i          (report_q.row),
+      .io_i           (report_q.io),
+      .io_valid_i     (lookup_io_valid),
+      .prev_valid_i   (lookup_fwd),
+      .prev_row_i     (b_row_q),
+      .prev_io_i      (b_io_q),
+      .prev_io_valid_i(b_io_valid_q),
+      .parent_i       (parent_q[lookup_idx]),
+      .child_valid_i  (child_valid_q[lookup_idx]),
+      .child_row_i    (child_row_q[lookup_idx]),
+      .child_io_i     (child_io_q[lookup_idx]),
+      .row_must_o     (a_row_must),
+      .io_must_o      (a_io_must),
+      .stored_o       (a_stored),
+      .par_row_hit_o  (a_par_row_hit),
+      .par_io_hit_o   (a_par_io_hit),
+      .row_count_o    (a_row_count),
+      .io_count_o     (a_io_count),
+      .child_on_row_o (a_child_on_row),
+      .child_on_io_o  (a_child_on_io),
+      .same_row_o     (a_same_row),
+      .same_io_o      (a_same_io),
+      .cross_row_o    (a_cross_row),
+      .cross_io_o     (a_cross_io)
   );
 
   logic                                b_row_must_q;
   logic [ReportIos-1:0]                b_io_must_q;
   logic [ReportIos-1:0]                b_stored_q;
-  logic [Np-1:0]                       b_par_row_hit_q;
-  logic [ReportIos-1:0][Np-1:0]        b_par_io_hit_q;
-  logic [CntW-1:0]                     b_row_count_q;
-  logic [ReportIos-1:0][CntW-1:0]      b_io_count_q;
-  logic [Nc-1:0]                       b_child_on_row_q;
-  logic [ReportIos-1:0][Nc-1:0]        b_child_on_io_q;
+  logic [       Np-1:0]                b_par_row_hit_q;
+  logic [ReportIos-1:0][       Np-1:0] b_par_io_hit_q;
+  logic [     CntW-1:0]                b_row_count_q;
+  logic [ReportIos-1:0][     CntW-1:0] b_io_count_q;
+  logic [       Nc-1:0]                b_child_on_row_q;
+  logic [ReportIos-1:0][       Nc-1:0] b_child_on_io_q;
   logic                                b_same_row_q;
   logic [ReportIos-1:0][ReportIos-1:0] b_same_io_q;
   logic [ReportIos-1:0]                b_cross_row_q;
@@ -229,86 +229,86 @@ module bgw_collect
   // ---------------------------------------------------------------------------
   // Update stage
   // ---------------------------------------------------------------------------
-  logic                          bank_dead;
-  logic                          update_valid;
+  logic                         bank_dead;
+  logic                         update_valid;
 
-  logic                          prev_commit_row_q;
-  logic [ReportIos-1:0]          prev_commit_io_q;
-  logic [ReportIos-1:0]          prev_stored_q;
-  logic [ReportIos-1:0]          prev_new_parent_q;
-  logic [Np-1:0]                 prev_parent_entry_q;
-  logic [Nc-1:0]                 prev_child_touched_q;
-  logic [ReportIos-1:0][Nc-1:0]  prev_child_alloc_q;
+  logic                         prev_commit_row_q;
+  logic [ReportIos-1:0]         prev_commit_io_q;
+  logic [ReportIos-1:0]         prev_stored_q;
+  logic [ReportIos-1:0]         prev_new_parent_q;
+  logic [       Np-1:0]         prev_parent_entry_q;
+  logic [       Nc-1:0]         prev_child_touched_q;
+  logic [ReportIos-1:0][Nc-1:0] prev_child_alloc_q;
 
   assign bank_dead    = hdr_q[open_idx].parent_overflow || hdr_q[open_idx].child_overflow ||
                         hdr_q[open_idx].must_overflow;
   assign update_valid = b_valid_q && has_open && !bank_dead;
 
-  logic                          d_commit_row;
-  logic [ReportIos-1:0]          d_commit_io;
-  logic [ReportIos-1:0]          d_keep;
-  logic [ReportIos-1:0]          d_new_parent;
-  logic                          d_parent_overflow;
-  logic                          d_child_overflow;
-  logic                          d_must_overflow;
-  logic [Np-1:0]                 d_parent_alloc;
-  logic [Np-1:0]                 d_parent_line_only;
-  logic [Np-1:0]                 d_parent_set_row_must;
-  logic [Np-1:0]                 d_parent_set_io_must;
-  logic [Np-1:0][ReportIos-1:0]  d_parent_io_sel;
-  logic [Nc-1:0]                 d_child_free;
-  logic [ReportIos-1:0][Nc-1:0]  d_child_alloc;
-  logic [Nc-1:0]                 d_child_on_row;
-  logic [Nc-1:0][ParentIdxW-1:0] d_child_parent;
+  logic                                 d_commit_row;
+  logic [ReportIos-1:0]                 d_commit_io;
+  logic [ReportIos-1:0]                 d_keep;
+  logic [ReportIos-1:0]                 d_new_parent;
+  logic                                 d_parent_overflow;
+  logic                                 d_child_overflow;
+  logic                                 d_must_overflow;
+  logic [       Np-1:0]                 d_parent_alloc;
+  logic [       Np-1:0]                 d_parent_line_only;
+  logic [       Np-1:0]                 d_parent_set_row_must;
+  logic [       Np-1:0]                 d_parent_set_io_must;
+  logic [       Np-1:0][ ReportIos-1:0] d_parent_io_sel;
+  logic [       Nc-1:0]                 d_child_free;
+  logic [ReportIos-1:0][        Nc-1:0] d_child_alloc;
+  logic [       Nc-1:0]                 d_child_on_row;
+  logic [       Nc-1:0][ParentIdxW-1:0] d_child_parent;
 
   bgw_collect_decide #(
-    .Np   (Np),
-    .Nc   (Nc),
-    .CntW (CntW)
+      .Np  (Np),
+      .Nc  (Nc),
+      .CntW(CntW)
   ) u_decide (
-    .report_valid_i        (update_valid),
-    .count_i               (b_count_q),
-    .io_valid_i            (b_io_valid_q),
-    .ar_i                  (hdr_q[open_idx].spares.ar),
-    .ac_i                  (hdr_q[open_idx].spares.ac),
-    .row_must_i            (b_row_must_q),
-    .io_must_i             (b_io_must_q),
-    .stored_i              (b_stored_q),
-    .par_row_hit_i         (b_par_row_hit_q),
-    .par_io_hit_i          (b_par_io_hit_q),
-    .row_count_i           (b_row_count_q),
-    .io_count_i            (b_io_count_q),
-    .child_on_row_i        (b_child_on_row_q),
-    .child_on_io_i         (b_child_on_io_q),
-    .same_row_i            (b_same_row_q),
-    .same_io_i             (b_same_io_q),
-    .cross_row_i           (b_cross_row_q),
-    .cross_io_i            (b_cross_io_q),
-    .prev_commit_row_i     (prev_commit_row_q),
-    .prev_commit_io_i      (prev_commit_io_q),
-    .prev_stored_i         (prev_stored_q),
-    .prev_new_parent_i     (prev_new_parent_q),
-    .prev_parent_entry_i   (prev_parent_entry_q),
-    .prev_child_touched_i  (prev_child_touched_q),
-    .prev_child_alloc_i    (prev_child_alloc_q),
-    .parent_i              (parent_q[open_idx]),
-    .child_valid_i         (child_valid_q[open_idx]),
-    .commit_row_o          (d_commit_row),
-    .commit_io_o           (d_commit_io),
-    .keep_o                (d_keep),
-    .new_parent_o          (d_new_parent),
-    .parent_overflow_o     (d_parent_overflow),
-    .child_overflow_o      (d_child_overflow),
-    .must_overflow_o       (d_must_overflow),
-    .parent_alloc_o        (d_parent_alloc),
-    .parent_line_only_o    (d_parent_line_only),
-    .parent_set_row_must_o (d_parent_set_row_must),
-    .parent_set_io_must_o  (d_parent_set_io_must),
-    .parent_io_sel_o       (d_parent_io_sel),
-    .child_free_o          (d_child_free),
-    .child_alloc_o         (d_child_alloc),
-    .child_on_row_o        (d_child_on_row),
-    .child_parent_o        (d_child_parent)
+      .report_valid_i       (update_valid),
+      .count_i              (b_count_q),
+      .io_valid_i           (b_io_valid_q),
+      .ar_i                 (hdr_q[open_idx].spares.ar),
+      .ac_i                 (hdr_q[open_idx].spares.ac),
+      .row_must_i           (b_row_must_q),
+      .io_must_i            (b_io_must_q),
+      .stored_i             (b_stored_q),
+      .par_row_hit_i        (b_par_row_hit_q),
+      .par_io_hit_i         (b_par_io_hit_q),
+      .row_count_i          (b_row_count_q),
+      .io_count_i           (b_io_count_q),
+      .child_on_row_i       (b_child_on_row_q),
+      .child_on_io_i        (b_child_on_io_q),
+      .same_row_i           (b_same_row_q),
+      .same_io_i            (b_same_io_q),
+      .cross_row_i          (b_cross_row_q),
+      .cross_io_i           (b_cross_io_q),
+      .prev_commit_row_i    (prev_commit_row_q),
+      .prev_commit_io_i     (prev_commit_io_q),
+      .prev_stored_i        (prev_stored_q),
+      .prev_new_parent_i    (prev_new_parent_q),
+      .prev_parent_entry_i  (prev_parent_entry_q),
+      .prev_child_touched_i (prev_child_touched_q),
+      .prev_child_alloc_i   (prev_child_alloc_q),
+      .parent_i             (parent_q[open_idx]),
+      .child_valid_i        (child_valid_q[open_idx]),
+      .commit_row_o         (d_commit_row),
+      .commit_io_o          (d_commit_io),
+      .keep_o               (d_keep),
+      .new_parent_o         (d_new_parent),
+      .parent_overflow_o    (d_parent_overflow),
+      .child_overflow_o     (d_child_overflow),
+      .must_overflow_o      (d_must_overflow),
+      .parent_alloc_o       (d_parent_alloc),
+      .parent_line_only_o   (d_parent_line_only),
+      .parent_set_row_must_o(d_parent_set_row_must),
+      .parent_set_io_must_o (d_parent_set_io_must),
+      .parent_io_sel_o      (d_parent_io_sel),
+      .child_free_o         (d_child_free),
+      .child_alloc_o        (d_child_alloc),
+      .child_on_row_o       (d_child_on_row),
+      .child_parent_o       (d_child_parent)
   );
 
   logic          overflow;
@@ -417,11 +417,11 @@ module bgw_collect
       if (apply) begin
         for (int j = 0; j < Np; j++) begin
           if (d_parent_alloc[j]) begin
-            parent_q[open_idx][j].valid     <= 1'b1;
+            parent_q[open_idx][j].valid <= 1'b1;
             parent_q[open_idx][j].line_only <= d_parent_line_only[j];
             parent_q[open_idx][j].row       <= (d_parent_line_only[j] && !d_parent_set_row_must[j]) ?
                                                '0 : b_row_q;
-            parent_q[open_idx][j].io        <= '0;
+            parent_q[open_idx][j].io <= '0;
             for (int k = 0; k < ReportIos; k++) begin
               if (d_parent_io_sel[j][k]) begin
                 parent_q[open_idx][j].io <= b_io_q[k];
@@ -477,6 +477,7 @@ module bgw_collect
   // ---------------------------------------------------------------------------
   logic eos_q;
   logic eos_abort_q;
+  logic marker_in_flight;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -488,18 +489,21 @@ module bgw_collect
     end
   end
 
-  assign eos_o        = eos_q;
-  assign eos_abort_o  = eos_abort_q;
-  assign idle_free_o  = |(bank_free | bank_pending);
-  assign bank_valid_o = |bank_frozen;
-  assign bank_hdr_o   = hdr_q[present_idx];
+  assign eos_o            = eos_q;
+  assign eos_abort_o      = eos_abort_q;
+  // A marker on its way to the update stage will open the pending bank, so the
+  // next spares are held off until it has arrived.
+  assign marker_in_flight = fail_i.eos || report_q.eos || b_eos_q;
+  assign idle_free_o      = |(bank_free | bank_pending) && !marker_in_flight;
+  assign bank_valid_o     = |bank_frozen;
+  assign bank_hdr_o       = hdr_q[present_idx];
 
   always_comb begin
     for (int j = 0; j < Np; j++) begin
       bank_parent_o[j] = parent_q[present_idx][j];
     end
     for (int e = 0; e < Nc; e++) begin
-      bank_child_o[e].valid  = child_valid_q[present_idx][e];
+      bank_child_o[e].valid = child_valid_q[present_idx][e];
       bank_child_o[e].on_row = child_on_row_q[present_idx][e];
       bank_child_o[e].parent = child_parent_q[present_idx][e];
       bank_child_o[e].other  = child_on_row_q[present_idx][e] ?
@@ -530,7 +534,7 @@ module bgw_collect
       for (int i = 0; i < Np; i++) begin
         automatic bgw_parent_t pi = parent_q[b][i];
         automatic logic row_i_held = pi.valid && (!pi.line_only || pi.row_must);
-        automatic logic io_i_held  = pi.valid && (!pi.line_only || pi.io_must);
+        automatic logic io_i_held = pi.valid && (!pi.line_only || pi.io_must);
         rows_must += (pi.valid && pi.row_must) ? 1 : 0;
         ios_must += (pi.valid && pi.io_must) ? 1 : 0;
         for (int j = i + 1; j < Np; j++) begin

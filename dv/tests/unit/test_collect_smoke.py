@@ -80,7 +80,16 @@ class Collect:
         await RisingEdge(dut.clk_i)
 
     async def spares(self, ar, ac, macro=0):
+        """Write the spares once idle_free_o allows it, as the scheduler does."""
         dut = self.dut
+        for _ in range(20):
+            await ReadOnly()
+            if dut.idle_free_o.value == 1:
+                break
+            await RisingEdge(dut.clk_i)
+        else:
+            raise AssertionError("idle_free_o stayed low")
+        await FallingEdge(dut.clk_i)
         dut.spares_valid_i.value = 1
         dut.spares_i.value = (macro << 6) | (ar << 3) | ac
         await RisingEdge(dut.clk_i)
