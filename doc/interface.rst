@@ -318,10 +318,12 @@ Each slot stores the faults of its macro's session in eight parent entries and
 - New faults are placed one at a time by ascending I/O. A fault on a parent's
   row becomes that parent's row child, else one on a parent's I/O becomes an
   I/O child, else it becomes a parent.
-- The first step of a report that finds no free entry, or that commits more
-  rows than ``ar`` or more I/Os than ``ac``, makes the macro irreparable
-  early. The report stores nothing more, and later reports of the session are
-  ignored.
+- The steps of a report are taken in the order row commit, I/O commits by
+  ascending I/O, then placements, and within a commit the number of committed
+  lines is checked before an entry is taken. The first step that commits more
+  rows than ``ar`` or more I/Os than ``ac``, or that finds no free entry, makes
+  the macro irreparable early with that cause. The report stores nothing more,
+  and later reports of the session are ignored.
 
 5.4 Analysis outcome
 --------------------
@@ -329,10 +331,8 @@ Each slot stores the faults of its macro's session in eight parent entries and
 Each macro's faults are collected during its session and analyzed once its
 marker has returned. The outcome is decided in the order below.
 
-#. A parent storage overflow gives ``IRR_PARENT``.
-#. A child storage overflow gives ``IRR_CHILD``.
-#. Committed must-repair rows above the free spare rows, or committed
-   must-repair I/Os above the free spare I/Os, give ``IRR_MUST``.
+#. An early irreparable macro gives ``IRR_MUST``, ``IRR_PARENT`` or
+   ``IRR_CHILD`` by its cause (section 5.3).
 #. A session that stored no fault gives ``NO_FAULT``.
 #. Otherwise the search decides between ``REPAIRED`` and ``IRR_SEARCH``.
 
@@ -482,8 +482,10 @@ Code  Name             Meaning
 7     ``ABORTED``      The session was aborted
 ====  ===============  ========================================================
 
-``STATUS.PASS`` and ``bisr_pass_o`` are set when no macro of the run ended
-irreparable.
+The outcome kept for a macro is that of its last session, so a macro that was
+repaired and then retested clean shows ``NO_FAULT`` with its new slots
+enabled. ``STATUS.PASS`` and ``bisr_pass_o`` are set when no macro of the run
+ended irreparable.
 
 6.5 Error codes
 ---------------
