@@ -14,3 +14,5 @@ $(eval $(call suite,analyze_smoke_small,tb_analyze_unit,unit.test_analyze_smoke,
 # Unit smoke tests of collection at both sizes
 $(eval $(call suite,collect,tb_collect,unit.test_collect_smoke,$(CURDIR)/dv/tb/tb_collect.sv))
 $(eval $(call suite,collect_small,tb_collect,unit.test_collect_smoke,$(CURDIR)/dv/tb/tb_collect.sv -GRs=2 -GCs=2))
+# Unit tests of the register file and scheduler
+$(eval $(call suite,regs_unit,tb_regs_unit,unit.test_regs_unit,$(CURDIR)/dv/tb/tb_regs_unit.sv))

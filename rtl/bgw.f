@@ -10,6 +10,8 @@ bgw_collect.sv
 bgw_analyze_node.sv
 bgw_analyze.sv
 bgw_repair.sv
+bgw_sched_track.sv
+bgw_sched.sv
 bgw_regs.sv
 bgw_tap.sv
 bgw_top.sv

@@ -1,0 +1,212 @@
+=====================================
+Register file and session scheduler
+=====================================
+
+``bgw_regs`` holds the register map, serves the APB slave and the TAP's
+register-access port, and runs every command. It is built from three modules:
+``bgw_regs`` (access arbitration, address decode, configuration registers,
+interrupt and repair window), ``bgw_sched`` (command sequencing, sessions,
+repair commands, abort and boot) and ``bgw_sched_track`` (session boundaries
+on the test path and the ``CYCLES`` count).
+
+1 Register access
+=================
+
+1.1 Ports and arbitration
+-------------------------
+
+An APB access is performed in its access phase. Every register except the
+repair window answers in that cycle, with no wait state, from a combinational
+read multiplexer. ``pready_o`` is gated with the synchronized core reset, so no
+transfer completes while the core is in reset, and a transfer whose access
+phase falls in the first cycle after the release completes normally in that
+cycle.
+
+A TAP request (``tap_req_i.valid``, held until the response) is performed in a
+cycle with no APB access phase, and its response is registered, so
+``tap_rsp_o.ready`` pulses in the following cycle. The TAP port is not served
+in the cycle that carries its own response. When an APB access phase and a TAP
+request meet, the APB access is performed first and the TAP access in the next
+free cycle, which is the next cycle for an ordinary register because an APB
+transfer always spends a setup cycle before its next access phase. Both ports
+share one address decoder and obey the same access rules, and the TAP gets
+``err`` where APB gets ``PSLVERR``.
+
+1.2 Access rules
+----------------
+
+The cases that complete with an error are listed below. They change nothing,
+with the one exception noted.
+
+==============================================================  ================
+Access                                                          Kind
+==============================================================  ================
+Offset not in the map, or with bits 1:0 not zero                Read or write
+Window access to a macro above 135                              Read or write
+``ID``, ``STATUS``, ``ERROR``, ``CYCLES``, ``SUMMARY``, window  Write
+APB transfer with ``pstrb_i`` other than ``0xF``                Write
+``CMD`` with a word other than 1 to 4                           Write
+``CMD`` with 1, 2 or 3 while ``BUSY``                           Write
+``CTRL``, ``GROUP_MASK``, ``BG_MASK``, ``PROG_LEN``, ``ELEM``   Write while busy
+``CMD`` with 1 or 3 while idle and the image is not valid       Write
+==============================================================  ================
+
+The last case is the exception. It sets ``ERROR.CODE`` to ``IMAGE_VALID``,
+``STATUS.ERROR`` and ``IRQ_STATUS.ERROR``. ``CMD`` compares the whole written
+word.
+
+``BUSY`` as seen by these rules includes the first cycle after the core reset
+when ``boot_en_i`` is high in that cycle. Read data of an access with an error
+is zero.
+
+1.3 Repair window
+-----------------
+
+A window read at ``0x2000 + 32 * m + 4 * k`` registers ``win_macro_o = m`` and
+``win_word_o = k`` and raises ``win_req_o`` in the cycle after the access
+starts. The data is registered when ``win_ack_i`` arrives, and the read
+completes in the next cycle on either port. With an acknowledge at most 14
+cycles after the request, an APB window read completes within 16 cycles of its
+access phase when no TAP window read is in progress. One window request is outstanding at a time, so an
+APB window read that meets a TAP window read already issued waits for it and
+completes within 30 cycles of its access phase.
+
+2 Commands
+==========
+
+2.1 Sequencing
+--------------
+
+An accepted ``RUN``, ``FUSE_LOAD`` or ``FUSE_PROGRAM`` sets ``BUSY`` in the
+next cycle and clears ``DONE``, ``ABORTED``, ``ERROR`` and ``STATUS.ERROR``.
+``RUN`` also clears ``PASS`` and ``SUMMARY``. ``ABORT`` clears nothing. When
+the command has finished, ``BUSY`` clears and ``DONE`` and ``IRQ_STATUS.DONE``
+are set in the same cycle, together with ``IRQ_STATUS.ERROR`` when ``ERROR``
+is not ``NONE`` and, after a run, ``IRQ_STATUS.IRREPARABLE`` when a macro of
+the run ended irreparable. ``ERROR`` keeps the first error that the repair unit
+reports during a command.
+
+The scheduler sends one command at a time to the repair unit and waits for
+``done_i`` before the next. ``FUSE_LOAD`` issues ``Load`` and
+``FUSE_PROGRAM`` issues ``Program``.
+
+2.2 Run
+-------
+
+A run visits the groups of ``GROUP_MASK`` in ascending order. A group is
+prepared when all of the following hold: no command is in flight at the repair
+unit, no start is waiting for the engine, fewer than two prepared sessions are
+still open, every closed session has been merged, and ``idle_free_i`` is high
+on all eight slots. ``Prepare(g)`` is then issued, and on its ``done_i`` the
+session is offered to the engine on ``start_valid_o``. The engine takes one
+start while a session runs, so the next group is prepared and started during
+the current session and follows it with no idle cycle.
+
+When the eight markers of a session have returned on ``eos_i``, the session
+is closed. A normal marker leads to ``Merge(g)`` with ``apply`` set to
+``CTRL.REPAIR_EN`` as sampled when the run was accepted (set during the boot
+sequence). A ``Merge`` that reports ``new_spares`` with ``apply`` set and no
+error queues a retest of ``g``. Queued retests are prepared in ascending group
+order ahead of every group of the mask that has not yet been prepared. A group
+prepared during the session that produced the retest therefore runs before
+the retest. ``SUMMARY`` collects ``any_fault``, ``new_spares`` with ``apply``,
+and ``irreparable`` over every ``Merge`` of the run, and ``RETESTS`` counts the
+retest sessions handed to the engine, saturating at 255.
+
+Every retest round consumes at least one spare of the group, so a group is
+retested at most 64 times. The scheduler stops queuing retests after 1,088 in
+one run (136 macros of 8 spares) and asserts that this limit is never reached.
+``PASS`` is set at the end of a run that was not aborted and in which no
+``Merge`` reported ``irreparable``.
+
+2.3 Cycle count
+---------------
+
+``bgw_sched_track`` marks the first operation of a session as the first cycle
+with ``valid`` on ``test_req_i`` after a marker (or after reset), and stamps
+it from a free-running 32-bit counter. The stamp travels in a two-entry queue
+with the session's marker and is taken out when the marker returns on
+``fail_i``. For a normal marker, ``CYCLES`` is loaded one cycle later with the
+distance from the first operation to the returned marker, both cycles
+included. An abort marker leaves ``CYCLES`` unchanged.
+
+2.4 Abort
+---------
+
+``ABORT`` while busy with a run starts the abort sequence. Prepared sessions
+that are not started are dropped from the start port, and ``abort_o`` pulses
+once in the next cycle if the engine holds a session whose marker has not yet
+appeared on ``test_req_i``. No further group is prepared and no retest is
+queued. The scheduler then waits until the engine is idle, every marker seen
+on ``test_req_i`` has returned on ``eos_i`` and no ``Prepare`` is in flight.
+
+A session that was prepared but never reached the engine still holds an open
+collection bank, and only a marker can close it. The scheduler starts that
+session and pulses ``abort_o`` in the cycle after its first operation is seen,
+so its abort marker frees the bank. With ``bgw_march`` as built, such a
+session issues two operations of its first element.
+
+Every session closed by an abort marker gets ``Abort(g)``, and every session
+closed normally gets ``Merge(g)`` with ``apply`` clear. A ``Merge`` already in
+flight when ``ABORT`` is taken completes as issued. ``BUSY`` clears once the
+queues are empty, and ``ABORTED`` and ``DONE`` are set.
+
+``ABORT`` during ``FUSE_LOAD`` or ``FUSE_PROGRAM`` skips the repair command if
+it has not been issued yet. A command already issued runs to its end, because
+the repair unit has no abort input, and ``ABORTED`` is then set.
+
+2.5 Boot
+--------
+
+The boot sequence starts when ``boot_en_i`` is high in the first cycle after
+the core reset. ``BUSY`` is high from that cycle. The sequence issues ``Load``
+and then runs all 17 groups with ``apply`` set, using the register contents,
+which still hold their reset values because every write to them is refused
+while busy. At its end ``BOOT_DONE``, ``DONE`` and ``IRQ_STATUS.DONE`` are set
+and ``bisr_done_o`` rises with ``bisr_pass_o`` equal to ``PASS``. Both hold
+until the next core reset. An abort during the boot sequence ends it with
+``bisr_done_o`` high and ``bisr_pass_o`` low.
+
+3 Status outputs
+================
+
+The status towards the TAP is registered once in the core domain, and its
+bits are listed below.
+
+===  =================
+Bit  Source
+===  =================
+0    ``STATUS.BUSY``
+1    ``STATUS.DONE``
+2    ``STATUS.PASS``
+3    ``IMAGE_VALID``
+4    ``STATUS.ERROR``
+5    ``BOOT_DONE``
+6    ``bisr_done_o``
+7    ``bisr_pass_o``
+===  =================
+
+``irq_o`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``. A write of one to an
+``IRQ_STATUS`` bit clears it unless its event occurs in the same cycle.
+
+4 Timing
+========
+
+The read multiplexer, the address decoder and the write enables lie between
+the APB inputs and the outputs or register inputs of one cycle, so ordinary
+registers need no wait state. The cycle count subtracts in the cycle after the
+marker returns and the time base only increments, so no path holds more than
+one 32-bit adder.
+
+A synthesis run of ``bgw_regs`` alone at the ASAP7 slow corner (RVT cells,
+1,667 ps clock, 500 ps input and output delays on the APB ports and 300 ps on
+the unit ports) gave the results below.
+
+=============================  ============================
+Item                           Result
+=============================  ============================
+Cells, of them registers       3,890, 822
+Worst path                     ``paddr_i`` to ``pslverr_o``
+Worst slack                    +386 ps
+Register-to-register estimate  990 ps
+=============================  ============================
