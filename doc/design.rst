@@ -81,8 +81,9 @@ with ``code`` and ``entry`` reports an error.
 
 ``win_req_o`` is held with ``win_macro_o`` and ``win_word_o`` until
 ``win_ack_i`` is high for one cycle with ``win_rdata_i``. The repair unit must
-acknowledge within 14 cycles, so the register file meets the 16-cycle bound of
-the interface specification.
+acknowledge within 14 cycles. One APB and one TAP window read can wait in
+turn, so the register file meets the 32-cycle bound of the interface
+specification.
 
 1.6 TAP requests
 ----------------

@@ -445,8 +445,20 @@ The access rules are the following.
   ``STATUS.ERROR`` and ``IRQ_STATUS.ERROR``.
 - ``ABORT`` while idle completes normally and has no effect.
 - A write to ``ID``, ``STATUS``, ``ERROR``, ``CYCLES``, ``SUMMARY`` or ``WIN``,
-  an access to an unmapped offset and a write with ``pstrb_i`` other than
-  ``0xF`` complete with ``PSLVERR`` and change nothing.
+  an access to an unmapped offset (an offset whose bits 1:0 are not zero is
+  unmapped) and a write with ``pstrb_i`` other than ``0xF`` complete with
+  ``PSLVERR`` and change nothing. ``CMD`` compares the whole written word with
+  the codes.
+
+An accepted ``RUN``, ``FUSE_LOAD`` or ``FUSE_PROGRAM`` clears ``DONE``,
+``ABORTED``, ``ERROR`` and ``STATUS.ERROR``, and ``RUN`` also clears ``PASS``
+and ``SUMMARY``. ``ABORT`` clears nothing. ``STATUS.ERROR`` is set while
+``ERROR.CODE`` is not ``NONE``, and ``ERROR`` keeps the first error of a
+command. ``IRQ_STATUS.ERROR`` is set when a command ends with an error or is
+refused for ``IMAGE_VALID``. ``IRQ_STATUS.IRREPARABLE`` is set at the end of a
+run, aborted or not, that left an irreparable macro. ``CTRL.REPAIR_EN`` is
+sampled when ``RUN`` is accepted. ``GROUP_MASK = 0`` finishes at once with
+``DONE`` and ``PASS``. ``ELEM`` 6 to 15 reset to zero.
 
 ``BUSY`` is set in the cycle after an accepted command and stays set until the
 command, its retests, chain shifts and fuse accesses have finished. It then
@@ -463,9 +475,14 @@ whenever the next group's preparation has finished in time. When a group's
 analysis results are in, each macro's outcome is written into the repair
 image. With ``CTRL.REPAIR_EN`` set, new spares are placed into the next free
 slots of their kind, the group's chain is shifted and updated, and the group is
-retested before the next group of the mask. A retest uses only the spares still
-free, and a retest that finds new faults is analyzed and repaired again. With
+retested. Queued retests run in ascending group order ahead of every group of
+the mask that has not been prepared yet. A group already prepared to follow
+the current session back to back runs first. A retest uses only the spares
+still free, and a retest that finds new faults is analyzed and repaired again.
+A merge that ends with an error queues no retest, and the run goes on. With
 ``REPAIR_EN`` clear, outcomes are recorded and nothing is applied.
+``SUMMARY.RETESTS`` counts the retest sessions started. ``STATUS.GROUP`` takes
+a session's group at its first operation.
 
 The outcome codes kept per macro are listed below.
 
@@ -515,9 +532,13 @@ until the eight markers have returned and any chain shift or fuse access in
 progress has finished. The macros of the aborted group get the outcome
 ``ABORTED``. A session of another group whose marker returned before the abort
 is analyzed and its outcomes are recorded, but no spares are applied after an
-abort. ``STATUS.ABORTED`` is set. An abort during ``FUSE_LOAD`` leaves the image
-not valid, and an abort during ``FUSE_PROGRAM`` stops after the entry in
-progress has been finished.
+abort. A session that was prepared but had not reached the engine is started
+after the abort marker has returned and is aborted at its first operation, so
+its collection bank is closed and its group also gets ``ABORTED``.
+``STATUS.ABORTED`` is set, and ``PASS`` stays clear. An abort during
+``FUSE_LOAD`` or ``FUSE_PROGRAM`` takes effect when that command has run to its
+end. An abort during the boot sequence ends it with ``bisr_done_o`` set,
+``bisr_pass_o`` clear, and ``BOOT_DONE`` and ``ABORTED`` set.
 
 6.7 Repair window
 -----------------
@@ -527,21 +548,22 @@ row slots 0 to 3 and words 4 to 7 are I/O slots 0 to 3. Each word holds the
 slot's address in bits 8:0, its enable in bit 16, its fused flag in bit 17 and
 the macro's outcome code in bits 26:24. Macro numbers above 135 are unmapped.
 A window read waits while the repair unit holds the image, and completes within
-16 cycles of its access phase.
+32 cycles of its access phase.
 
 6.8 Meeting requests
 --------------------
 
 An APB access and a TAP access that reach the register file in the same cycle
 are served APB first and TAP in the next cycle, each with its own response, so
-a TAP write to the same register lands last. The window is addressed by macro
+a TAP write to the same register lands last. A TAP access is performed in a
+cycle with no APB access phase. The window is addressed by macro
 number, so the two ports share no index state.
 
 6.9 Boot sequence
 -----------------
 
-When ``boot_en_i`` is high at the release of the core reset, the block is busy
-from the first cycle. It runs ``FUSE_LOAD``, then ``RUN`` over all 17 groups
+When ``boot_en_i`` is high in the first cycle after the synchronized core reset
+has been released, the block is busy from that cycle. It runs ``FUSE_LOAD``, then ``RUN`` over all 17 groups
 with repair enabled and the reset program, whatever ``CTRL`` and the masks hold.
 It then sets ``bisr_done_o``, sets ``bisr_pass_o`` to ``STATUS.PASS``, and sets
 ``STATUS.BOOT_DONE`` and ``IRQ_STATUS.DONE``. ``bisr_done_o`` and
