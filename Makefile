@@ -51,10 +51,14 @@ endef
 
 include dv/suites.mk
 
+# Suites run in parallel, one simulator process each
+JOBS ?= $(shell nproc)
+
 test:
-	@rc=0; for s in $(SUITES); do $(MAKE) --no-print-directory test-$$s || rc=1; done; \
-	  $(PYTHON) dv/check_results.py $(foreach s,$(SUITES),$(BUILD)/$(s)/results.xml); \
-	  exit $$rc
+	@rm -f $(foreach s,$(SUITES),$(BUILD)/$(s)/results.xml)
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-,$(SUITES))
+	@echo "summary of $(words $(SUITES)) suites:"
+	@$(PYTHON) dv/check_results.py $(foreach s,$(SUITES),$(BUILD)/$(s)/results.xml)
 
 # -----------------------------------------------------------------------------
 # Elaboration by the synthesis reader
