@@ -38,7 +38,9 @@ both types.
 collars, and merges the seventeen fail reports of each slot with a bitwise OR
 into ``fail_i[slot]``. A collar outside the group under test drives an all-zero
 report, so the OR never mixes two macros. Every collar of a slice is built with
-the same ``Depth`` and ``ReadLatMax`` parameters.
+the same ``Depth`` and ``ReadLatMax`` parameters. The collars take the core
+reset through a two-flop reset synchronizer of the slice, because ``bgw_top``
+does not export its own synchronized reset.
 
 2 Ports of bgw_top
 ==================
@@ -111,9 +113,11 @@ core is in reset ``pready_o`` is low, so no APB transfer completes, and no
 fuse or chain request is issued.
 
 A TAP register access that is pending during a core reset waits for the reset
-to end and then completes with the error status. It is not performed. An
-access whose request reaches the core after the core's request synchronizer
-has filled following the reset is performed normally.
+to end and then completes with the error status, 64 core cycles after the
+reset ends. It is not performed. An access whose request is raised at or
+before the release of ``rst_ni`` completes with an error, and one raised six
+or more core cycles after the release is performed normally. In between,
+either outcome can occur, and the TAP and the core always agree on it.
 
 The first APB access after a core reset completes normally. With
 ``boot_en_i`` high at the release of the core reset, the block is busy from
@@ -126,9 +130,10 @@ with ``PSLVERR`` (section 6.3).
 A TAP reset (``trst_ni`` low, or five TCK cycles with ``tms_i`` high) returns
 the TAP controller to Test-Logic-Reset and the instruction register to IDCODE.
 The core keeps running. An access already handed to the core completes there
-and its response is dropped. The TAP issues no new access until the core's
-acknowledge of that access has fallen, and its register-access data register
-reads ``done = 0`` until then.
+and its response is dropped. The register-access data register reads
+``done = 0`` while the core's acknowledge of that access is still high. An
+access issued after a TAP reset while the core is still performing the older
+one is performed after it.
 
 4 Test path
 ===========
@@ -262,7 +267,10 @@ session has no operation, and its only request is its marker (``active = 1``,
 
 When the engine is idle, a session's first operation is on ``test_req_o`` in
 the cycle after the scheduler starts it. A session started while another runs
-begins in the cycle after the running session's last operation.
+begins in the cycle after the running session's last operation, so consecutive
+groups of a run whose chains are in step follow each other with no idle cycle.
+The abort marker is on ``test_req_o`` two cycles after the access phase of the
+``ABORT`` write.
 
 5.2 Session length
 ------------------
@@ -690,9 +698,9 @@ first. Its shifted-in fields are ``wdata`` in bits 31:0, ``addr`` in bits
 result of the last completed access: its read data in bits 31:0, ``done`` in
 bit 32 and ``err`` in bit 33, with zeros above.
 
-``done`` reads 1 when no access is outstanding. At Update-DR a new access is
-issued only if ``issue`` is set and the same scan's Capture-DR saw
-``done = 1``. Otherwise the update is ignored and the earlier result is kept.
+``done`` reads 1 when no access is outstanding. A new access is issued on the
+rising edge of ``tck_i`` that leaves Update-DR, and only if ``issue`` is set and
+the same scan's Capture-DR saw ``done = 1``. Otherwise the update is ignored and the earlier result is kept.
 An issued access clears ``done`` until the core's acknowledge has been
 synchronized back, and its outcome is decided in the core domain alone.
 
