@@ -7,7 +7,10 @@
 
 module bgw_march
   import bgw_pkg::*;
-(
+#(
+    parameter int unsigned DataDepth = DataWords,
+    parameter int unsigned TagDepth  = TagWords
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -30,11 +33,21 @@ module bgw_march
   // ---------------------------------------------------------------------------
   // Word orders
   // ---------------------------------------------------------------------------
-  localparam int unsigned DataAddrW = $clog2(DataWords);
-  localparam int unsigned TagAddrW = $clog2(TagWords);
-  localparam logic [AddrW-1:0] DataMask = AddrW'(DataWords - 1);
-  localparam logic [AddrW-1:0] TagMask = AddrW'(TagWords - 1);
+  localparam int unsigned DataAddrW = $clog2(DataDepth);
+  localparam int unsigned TagAddrW = $clog2(TagDepth);
+  localparam logic [AddrW-1:0] DataMask = AddrW'(DataDepth - 1);
+  localparam logic [AddrW-1:0] TagMask = AddrW'(TagDepth - 1);
   localparam int unsigned BgIdxW = $clog2(NumBgs);
+
+  // Depths are powers of two from 8 words up to the address range
+  localparam bit DataDepthOk = (DataDepth >= 8) && (DataDepth <= (1 << AddrW)) &&
+      ((DataDepth & (DataDepth - 1)) == 0);
+  localparam bit TagDepthOk = (TagDepth >= 8) && (TagDepth <= (1 << AddrW)) &&
+      ((TagDepth & (TagDepth - 1)) == 0);
+
+  if (!DataDepthOk || !TagDepthOk) begin : g_depth_check
+    $error("DataDepth and TagDepth must be powers of two from 8 to 2**AddrW");
+  end
 
   // Word address at one position of an element
   function automatic logic [AddrW-1:0] word_addr(input logic [AddrW-1:0] word, input bgw_dir_e dir,
