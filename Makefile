@@ -3,16 +3,16 @@
 # Lint, tests and elaboration of the block
 # =============================================================================
 
-include tools/sim.mk
-include tools/synth.mk
-
 BUILD     ?= build
 SEED      ?= 1
 RTL_DIR   ?= $(CURDIR)/rtl
 RTL_F     := rtl/bgw.f
 COLLAR_F  := rtl/bgw_collar.f
 RTL_FILES := $(addprefix $(RTL_DIR)/,$(shell cat $(RTL_F)))
-DV_FILES  := $(wildcard $(CURDIR)/dv/tb/*.sv)
+
+include tools/sim.mk
+include tools/synth.mk
+include formal/formal.mk
 
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/bgw_lint.vlt
 SLANG_LINT     := slang -Irtl --error-limit=50
@@ -74,7 +74,7 @@ MUTANT_UNITS ?=
 
 mutants:
 	@if [ -n "$(strip $(MUTANT_UNITS))" ]; then \
-	  $(PYTHON) dv/mutants/mutants.py run --units $(MUTANT_UNITS); \
+	  $(PYTHON) dv/mutants/mutants.py run --jobs $(JOBS) --units $(MUTANT_UNITS); \
 	else \
 	  echo "mutants: no unit enabled yet"; \
 	fi

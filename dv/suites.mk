@@ -16,3 +16,6 @@ $(eval $(call suite,collect,tb_collect,unit.test_collect_smoke,$(CURDIR)/dv/tb/t
 $(eval $(call suite,collect_small,tb_collect,unit.test_collect_smoke,$(CURDIR)/dv/tb/tb_collect.sv -GRs=2 -GCs=2))
 # Unit tests of the register file and scheduler
 $(eval $(call suite,regs_unit,tb_regs_unit,unit.test_regs_unit,$(CURDIR)/dv/tb/tb_regs_unit.sv))
+# Proof properties as concurrent assertions under random stimulus
+$(eval $(call suite,formal_march,bgw_march_order_check,unit.test_formal_props,$(CURDIR)/formal/bgw_march_order_check.sv))
+$(eval $(call suite,formal_signature,bgw_signature_check,unit.test_formal_props,$(CURDIR)/formal/bgw_signature_check.sv))

@@ -1,0 +1,182 @@
+# =============================================================================
+# test_formal_props.py
+# Random streams through the formal property wrappers
+# =============================================================================
+"""The wrappers in formal/ carry the proof properties as concurrent assertions
+when built without FORMAL. Each failed assertion adds one to errors_o, and
+every run must also have exercised the checks (checks_o)."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+# -----------------------------------------------------------------------------
+# Encodings
+# -----------------------------------------------------------------------------
+ELEM_W = 22
+NUM_ELEMS = 16
+TAG_GROUP = 16
+DATA_DEPTH = 64
+TAG_DEPTH = 128
+
+ROW_LIMIT = 16
+IO_LIMIT = 8
+SPARES = 2
+
+
+def elem_word(direction, order, ops):
+    word = direction | (order << 1) | ((len(ops) - 1) << 3)
+    for k, (write, inverse) in enumerate(ops):
+        word |= (write | (inverse << 1)) << (6 + 2 * k)
+    return word
+
+
+def random_program(rng, count):
+    value = 0
+    for index in range(count):
+        ops = [(rng.randint(0, 1), rng.randint(0, 1)) for _ in range(rng.randint(1, 3))]
+        value |= elem_word(rng.randint(0, 1), rng.randint(0, 3), ops) << (ELEM_W * index)
+    return value
+
+
+def fail_word(valid, row=0, count=0, ios=(), eos=0, abort=0):
+    io_field = 0
+    for k, io in enumerate(ios):
+        io_field |= io << (8 * k)
+    return (valid << 46) | (row << 37) | (count << 34) | (io_field << 2) | (eos << 1) | abort
+
+
+def spares_word(macro, ar, ac):
+    return (macro << 6) | (ar << 3) | ac
+
+
+async def reset(dut, inputs):
+    for name, value in inputs.items():
+        getattr(dut, name).value = value
+    dut.rst_ni.value = 0
+    for _ in range(3):
+        await RisingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+    await FallingEdge(dut.clk_i)
+
+
+# -----------------------------------------------------------------------------
+# March order
+# -----------------------------------------------------------------------------
+async def march_order(dut, rng):
+    program_elems = rng.randint(1, 4)
+    group = rng.choice([rng.randint(0, 15), TAG_GROUP])
+    depth = TAG_DEPTH if group == TAG_GROUP else DATA_DEPTH
+    await reset(dut, {
+        "prog_i": random_program(rng, NUM_ELEMS),
+        "last_elem_i": program_elems - 1,
+        "bg_mask_i": rng.randint(1, 15),
+        "start_valid_i": 0,
+        "start_group_i": 0,
+        "abort_i": 0,
+        "watch_addr_i": rng.randrange(depth),
+        "watch_elem_i": rng.randrange(program_elems),
+    })
+
+    # Back-to-back sessions, the last one sometimes aborted
+    sessions = rng.randint(1, 3)
+    abort_at = rng.randint(50, 400) if rng.random() < 0.3 else None
+    cycle = 0
+    started = 0
+    while True:
+        want = started < sessions
+        dut.start_valid_i.value = int(want)
+        dut.start_group_i.value = group
+        dut.abort_i.value = int(abort_at is not None and cycle == abort_at)
+        await RisingEdge(dut.clk_i)
+        if want and int(dut.start_ready_o.value):
+            started += 1
+        await FallingEdge(dut.clk_i)
+        cycle += 1
+        req = int(dut.req_o.value)
+        if started == sessions and not (req >> 23) & 1 and cycle > 2:
+            break
+        assert cycle < 200000, "session did not end"
+    dut.start_valid_i.value = 0
+    for _ in range(4):
+        await FallingEdge(dut.clk_i)
+
+
+# -----------------------------------------------------------------------------
+# Signature soundness
+# -----------------------------------------------------------------------------
+def random_report(rng, watch, last):
+    if rng.random() < 0.3:
+        row, io = watch
+        others = rng.sample([i for i in range(IO_LIMIT) if i != io], rng.randint(0, 2))
+        ios = sorted([io] + others)
+    else:
+        row = rng.randrange(ROW_LIMIT)
+        ios = sorted(rng.sample(range(IO_LIMIT), rng.randint(1, 5)))
+    count = min(len(ios), 5)
+    return fail_word(1, row, count, ios[:4], eos=last)
+
+
+async def signature(dut, rng):
+    watch = (rng.randrange(ROW_LIMIT), rng.randrange(IO_LIMIT))
+    await reset(dut, {
+        "fail_i": 0,
+        "spares_valid_i": 0,
+        "spares_i": 0,
+        "result_ready_i": 0,
+        "watch_row_i": watch[0],
+        "watch_io_i": watch[1],
+    })
+
+    async def cycle(fail=0, spares=None):
+        dut.fail_i.value = fail
+        dut.spares_valid_i.value = int(spares is not None)
+        dut.spares_i.value = 0 if spares is None else spares
+        dut.result_ready_i.value = int(rng.random() < 0.6)
+        await FallingEdge(dut.clk_i)
+
+    for _ in range(rng.randint(4, 8)):
+        # One prepare per session, into a free bank
+        while not int(dut.idle_free_o.value):
+            await cycle()
+        spares = spares_word(rng.randrange(256), rng.randint(0, SPARES), rng.randint(0, SPARES))
+        await cycle(spares=spares)
+        await cycle()
+        await cycle()
+
+        # Reports with gaps, then the marker
+        aborted = rng.random() < 0.1
+        for _ in range(rng.randint(0, 12)):
+            if rng.random() < 0.5:
+                await cycle(random_report(rng, watch, 0))
+            else:
+                await cycle()
+        if aborted:
+            await cycle(fail_word(0, eos=1, abort=1))
+        elif rng.random() < 0.5:
+            await cycle(random_report(rng, watch, 1))
+        else:
+            await cycle(fail_word(0, eos=1))
+
+    for _ in range(400):
+        await cycle()
+
+
+# -----------------------------------------------------------------------------
+# Test
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def random_streams(dut):
+    """Runs the wrapper's own stream and reads its check counters."""
+    rng = random.Random(cocotb.RANDOM_SEED)
+    runner = march_order if hasattr(dut, "req_o") else signature
+    cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
+    for _ in range(8 if runner is march_order else 20):
+        await runner(dut, rng)
+    checks = int(dut.checks_o.value)
+    errors = int(dut.errors_o.value)
+    dut._log.info("checks %d, failed checks %d", checks, errors)
+    assert checks > 0, "no check was exercised"
+    assert errors == 0, f"{errors} concurrent checks failed"

@@ -1,0 +1,40 @@
+# =============================================================================
+# formal/formal.mk
+# Formal proofs of the March order and signature soundness
+# =============================================================================
+
+FORMAL_BUILD ?= $(BUILD)/formal
+FORMAL_TOP   := $(firstword $(MAKEFILE_LIST))
+
+# proof name | sby file | task
+FORMAL_RUNS := \
+  march_order_prove:march_order:prove \
+  march_order_cover:march_order:cover \
+  signature_prove:signature:prove \
+  signature_bmc:signature:bmc \
+  collect_prove:collect:prove \
+  collect_bmc:collect:bmc \
+  analyze_prove:analyze:prove \
+  analyze_cover:analyze:cover
+
+.PHONY: formal $(addprefix formal-,$(foreach r,$(FORMAL_RUNS),$(word 1,$(subst :, ,$(r)))))
+
+# Every run is attempted, and any failed, undecided or timed-out one fails the target
+formal:
+	@rc=0; for run in $(FORMAL_RUNS); do \
+	  $(MAKE) --no-print-directory -f $(FORMAL_TOP) formal-$${run%%:*} || rc=1; \
+	done; exit $$rc
+
+define formal_run
+formal-$(1):
+	@mkdir -p $(FORMAL_BUILD)
+	@rm -rf $(FORMAL_BUILD)/$(1)
+	@echo "formal: $(1)"
+	@sby -f formal/$(2).sby -d $(FORMAL_BUILD)/$(1) $(3) > $(FORMAL_BUILD)/$(1).log 2>&1; \
+	  status=$$$$(cat $(FORMAL_BUILD)/$(1)/status 2>/dev/null || echo ERROR); \
+	  echo "formal: $(1) $$$$status"; \
+	  grep -h "summary: \|failed assertion" $(FORMAL_BUILD)/$(1).log | sed 's/^.*summary: */  /'; \
+	  case "$$$$status" in PASS*) exit 0 ;; *) exit 1 ;; esac
+endef
+
+$(foreach r,$(FORMAL_RUNS),$(eval $(call formal_run,$(word 1,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r))),$(word 3,$(subst :, ,$(r))))))

@@ -1,0 +1,28 @@
+[tasks]
+prove
+bmc
+
+[options]
+prove: mode prove
+bmc: mode bmc
+bmc: depth 16
+timeout 540
+
+[engines]
+prove: abc pdr
+bmc: smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL -D SYNTHESIS bgw_pkg.sv bgw_collect_pkg.sv bgw_collect_match.sv bgw_collect_decide.sv bgw_collect.sv bgw_analyze_node.sv bgw_analyze.sv bgw_signature_check.sv --top bgw_signature_check
+prep -top bgw_signature_check
+
+[files]
+rtl/bgw_assert.svh
+rtl/bgw_pkg.sv
+rtl/bgw_collect_pkg.sv
+rtl/bgw_collect_match.sv
+rtl/bgw_collect_decide.sv
+rtl/bgw_collect.sv
+rtl/bgw_analyze_node.sv
+rtl/bgw_analyze.sv
+formal/bgw_signature_check.sv
