@@ -305,7 +305,7 @@ Element  Direction  Order   Operations
 5        up         column  r0
 =======  =========  ======  ===================
 
-5.3 Collection
+5.4 Collection
 --------------
 
 Each slot stores the faults of its macro's session in eight parent entries and
@@ -333,14 +333,14 @@ Each slot stores the faults of its macro's session in eight parent entries and
   the macro irreparable early with that cause. The report stores nothing more,
   and later reports of the session are ignored.
 
-5.4 Analysis outcome
+5.5 Analysis outcome
 --------------------
 
 Each macro's faults are collected during its session and analyzed once its
 marker has returned. The outcome is decided in the order below.
 
 #. An early irreparable macro gives ``IRR_MUST``, ``IRR_PARENT`` or
-   ``IRR_CHILD`` by its cause (section 5.3).
+   ``IRR_CHILD`` by its cause (section 5.4).
 #. A session that stored no fault gives ``NO_FAULT``.
 #. Otherwise the search decides between ``REPAIRED`` and ``IRR_SEARCH``.
 
