@@ -39,7 +39,7 @@ STATUS_NAMES = {
     IRR_SEARCH: "IRR_SEARCH",
     ABORTED: "ABORTED",
 }
-# Early outcomes in the order the specification decides them (section 5.4)
+# Early outcomes; the first failing step of a report decides (section 5.4)
 EARLY = (IRR_PARENT, IRR_CHILD, IRR_MUST)
 
 NUM_PARENTS = 8
