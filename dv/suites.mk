@@ -19,3 +19,5 @@ $(eval $(call suite,regs_unit,tb_regs_unit,unit.test_regs_unit,$(CURDIR)/dv/tb/t
 # Proof properties as concurrent assertions under random stimulus
 $(eval $(call suite,formal_march,bgw_march_order_check,unit.test_formal_props,$(CURDIR)/formal/bgw_march_order_check.sv))
 $(eval $(call suite,formal_signature,bgw_signature_check,unit.test_formal_props,$(CURDIR)/formal/bgw_signature_check.sv))
+# Unit tests of the repair unit
+$(eval $(call suite,repair_unit,tb_repair_unit,unit.test_repair_unit,$(CURDIR)/dv/tb/bgw_fuse_model.sv $(CURDIR)/dv/tb/tb_repair_unit.sv))

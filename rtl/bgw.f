@@ -9,6 +9,11 @@ bgw_collect_decide.sv
 bgw_collect.sv
 bgw_analyze_node.sv
 bgw_analyze.sv
+bgw_repair_pkg.sv
+bgw_repair_chain.sv
+bgw_fuse_load.sv
+bgw_fuse_prog.sv
+bgw_repair_window.sv
 bgw_repair.sv
 bgw_sched_track.sv
 bgw_sched.sv
