@@ -4,16 +4,16 @@
 // =============================================================================
 
 module bgw_ram_sp #(
-  parameter  int unsigned Words = 256,
-  parameter  int unsigned Width = 32,
-  localparam int unsigned AddrW = $clog2(Words)
+    parameter  int unsigned Words = 256,
+    parameter  int unsigned Width = 32,
+    localparam int unsigned AddrW = $clog2(Words)
 ) (
-  input  logic             clk_i,
-  input  logic             req_i,
-  input  logic             we_i,
-  input  logic [AddrW-1:0] addr_i,
-  input  logic [Width-1:0] wdata_i,
-  output logic [Width-1:0] rdata_o
+    input  logic             clk_i,
+    input  logic             req_i,
+    input  logic             we_i,
+    input  logic [AddrW-1:0] addr_i,
+    input  logic [Width-1:0] wdata_i,
+    output logic [Width-1:0] rdata_o
 );
 
 `ifdef BGW_RAM_MACRO
@@ -36,22 +36,24 @@ module bgw_ram_sp #(
     assign rdata_o     = macro_rdata[Width-1:0];
 
     fakeram_256x128 u_macro (
-      .clk     (clk_i),
-      .ce_in   (req_i),
-      .we_in   (we_i),
-      .addr_in (MacroAddrW'(addr_i)),
-      .wd_in   (macro_wdata),
-      .rd_out  (macro_rdata)
+        .clk    (clk_i),
+        .ce_in  (req_i),
+        .we_in  (we_i),
+        .addr_in(MacroAddrW'(addr_i)),
+        .wd_in  (macro_wdata),
+        .rd_out (macro_rdata)
     );
-  end else begin : g_flops
+  end
 `else
-  begin : g_flops
+  localparam bit UseMacro = 1'b0;
 `endif
 
+  if (!UseMacro) begin : g_flops
     // -------------------------------------------------------------------------
     // Register array
     // -------------------------------------------------------------------------
-    logic [Width-1:0] mem_q   [Words];
+    // Rounded up to a power of two, so no address reads past the array
+    logic [Width-1:0] mem_q   [2**AddrW];
     logic [Width-1:0] rdata_q;
 
     always_ff @(posedge clk_i) begin
