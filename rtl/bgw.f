@@ -18,5 +18,6 @@ bgw_repair.sv
 bgw_sched_track.sv
 bgw_sched.sv
 bgw_regs.sv
+bgw_tap_core.sv
 bgw_tap.sv
 bgw_top.sv
