@@ -9,14 +9,14 @@ COCOTB_LIBPY  := $(shell cocotb-config --libpython 2>/dev/null)
 COCOTB_ENTRY  := $(shell $(PYTHON) -m cocotb_tools.config --pygpi-entry-point 2>/dev/null)
 
 # cocotb run on the simulator
-# $(call sim_cocotb,build dir,toplevel,test modules,source arguments,seed)
+# $(call sim_cocotb,build dir,toplevel,test modules,source arguments,seed,test filter)
 define sim_cocotb
 	@mkdir -p $(1)
 	@rm -f $(1)/results.xml
 	@echo "sim: $(2) [$(3)] in $(1)"
 	-@cd $(1) && PYGPI_PYTHON_BIN=$$(which $(PYTHON)) \
 	  COCOTB_TEST_MODULES=$(3) COCOTB_TOPLEVEL=$(2) COCOTB_RANDOM_SEED=$(5) \
-	  COCOTB_TEST_FILTER='$(TEST_FILTER)' \
+	  COCOTB_TEST_FILTER='$(or $(TEST_FILTER),$(6))' \
 	  GPI_USERS="$(COCOTB_LIBPY);$(COCOTB_ENTRY)" \
 	  PYTHONPATH=$(CURDIR)/dv:$(CURDIR)/dv/tests:$$PYTHONPATH \
 	  BGW_ROOT=$(CURDIR) \
