@@ -37,7 +37,7 @@ lint:
 
 # -----------------------------------------------------------------------------
 # Tests: one cocotb suite a line, each in its own build folder
-# suite name | toplevel | test modules | extra sources and parameters
+# suite name | toplevel | test modules | extra sources and parameters | test filter
 # -----------------------------------------------------------------------------
 SUITES :=
 
@@ -45,7 +45,7 @@ define suite
 SUITES += $(1)
 .PHONY: test-$(1)
 test-$(1):
-	$$(call sim_cocotb,$(BUILD)/$(1),$(2),$(3),$(RTL_FILES) $(4),$(SEED))
+	$$(call sim_cocotb,$(BUILD)/$(1),$(2),$(3),$(RTL_FILES) $(4),$(SEED),$(5))
 	@$(PYTHON) dv/check_results.py $(BUILD)/$(1)/results.xml
 endef
 
