@@ -606,6 +606,9 @@ A chain update shifts the group's 608 bits twice, slot 0 bit 0 first and slot
 7 bit 75 last. The bits returned during the second pass must equal those
 shifted in during the first, or the update ends with error ``CHAIN`` and no
 update strobe. Otherwise ``rep_update_o[g]`` pulses once after the second pass.
+A ``CHAIN`` error ends the command at once, and every chain not yet updated
+stays out of step, so the next preparation of its group shifts it again. A
+preparation whose chain update fails starts no session.
 
 7.3 Fuse array interface
 ------------------------
@@ -646,7 +649,10 @@ each good entry into the next free slot of its kind with its fused flag set.
 Each bad entry is skipped, and the first one's index is reported in
 ``ERROR.ENTRY`` with code ``FUSE_ENTRY``. The image then becomes valid and
 every chain is shifted and updated. A blank store loads as an empty, valid
-image.
+image. ``IMAGE_VALID`` clears when ``FUSE_LOAD`` is accepted, and every window
+word reads as zero while it is clear. A ``CHAIN`` error during the load
+replaces ``FUSE_ENTRY`` in ``ERROR.CODE``, and ``ERROR.ENTRY`` keeps the first
+bad index.
 
 7.6 Fuse programming
 --------------------
@@ -662,6 +668,13 @@ mismatch, every bit of the entry is programmed, making it kind 3 and bad, and
 the slot is retried once in the next entry. A second mismatch or a full store
 stops programming with the error ``FUSE_VERIFY`` or ``FUSE_FULL`` and leaves the
 remaining slots unfused.
+
+The body is programmed with one request per fuse word the entry touches, in
+ascending word order, and every programmed word is read back before the next
+entry starts. The append point advances by one entry for every entry written,
+blown ones included, and ``FUSE_FULL`` is reported when a slot or its retry
+would need entry 204. A fuse request is low for at least one cycle after each
+acknowledge.
 
 8 Test access port
 ==================
