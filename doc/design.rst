@@ -91,3 +91,47 @@ specification.
 ``bgw_tap`` raises ``reg_req_o.valid`` in the core domain and holds the request
 until ``reg_rsp_i.ready`` is high for one cycle with ``err`` and ``rdata``. The
 register file treats the request like an APB access.
+
+2 Session length
+================
+
+A session issues one operation per cycle, so its operations take
+``ops = |BG_MASK| * sum over elements of (last_op + 1) * N`` cycles, with no
+cycle added at element, direction, background or session boundaries. The
+overhead is the return of the last operation's marker through the collar,
+which the ``CYCLES`` register includes.
+
+.. math::
+
+   OVERHEAD(Depth) = L = Depth + ReadLatMax + 3 + Depth
+
+The request passes ``Depth`` register stages on its way to the collar (a collar
+with a shorter read latency adds ``ReadLatMax - ReadLat`` more), the read data
+returns ``ReadLat`` cycles after the macro sees the read, the compare and
+reduction take three stages, and the report passes ``Depth`` stages back. With
+the slice's ``ReadLatMax`` of 2 the overhead is listed below.
+
+=====  ========  ==========================  ==========================
+Depth  Overhead  March C-, data group         March C-, tag group
+=====  ========  ==========================  ==========================
+1      7         10,247                      20,487
+2      9         10,249                      20,489
+3      11        10,251                      20,491
+=====  ========  ==========================  ==========================
+
+3 Unit descriptions
+===================
+
+Each unit is described in its own section under ``doc/design/``, listed below.
+
+======================  =====================================================
+File                    Unit
+======================  =====================================================
+``design/regs.rst``     Register file, scheduler and boot (``bgw_regs``)
+``design/march.rst``    March engine (``bgw_march``)
+``design/collar.rst``   Collar (``bgw_collar``)
+``design/collect.rst``  Collection (``bgw_collect``)
+``design/analyze.rst``  Analyzer (``bgw_analyze``)
+``design/repair.rst``   Repair unit (``bgw_repair``)
+``design/tap.rst``      Test access port (``bgw_tap``)
+======================  =====================================================
