@@ -15,8 +15,8 @@ $(eval $(call suite,repair_load_tb,tb_slice,test_top_repair,$(SLICE) -GDepth=1 +
 $(eval $(call suite,repair_err_tb,tb_slice,test_top_repair,$(SLICE) -GDepth=1 +repair_part=error))
 
 # Test path at collar depths 1 and 3, the boot test on its own
-$(eval $(call suite,slice_boot,tb_slice,test_top_path,$(SLICE) -GDepth=1,test_boot_program_write_refused))
-$(eval $(call suite,slice_d1,tb_slice,test_top_path,$(SLICE) -GDepth=1,^(?!.*test_boot_program_write_refused)))
+$(eval $(call suite,slice_boot,tb_slice,test_top_path,$(SLICE) -GDepth=1,boot_program_write_refused))
+$(eval $(call suite,slice_d1,tb_slice,test_top_path,$(SLICE) -GDepth=1,^(?!.*boot_program_write_refused)))
 $(eval $(call suite,slice_d3,tb_slice,test_top_path,$(SLICE) -GDepth=3))
 
 # The TAP on the slice
