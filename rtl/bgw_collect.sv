@@ -42,15 +42,22 @@ module bgw_collect
   // ---------------------------------------------------------------------------
   // Bank storage
   // ---------------------------------------------------------------------------
-  bgw_bank_state_e                  state_q        [NumBanks];
-  bgw_bank_hdr_t                    hdr_q          [NumBanks];
-  bgw_parent_t                      parent_q       [NumBanks] [Np];
-  logic            [        Nc-1:0] child_valid_q  [NumBanks];
-  logic            [        Nc-1:0] child_on_row_q [NumBanks];
-  logic            [ParentIdxW-1:0] child_parent_q [NumBanks] [Nc];
-  logic            [      RowW-1:0] child_row_q    [NumBanks] [Nc];
-  logic            [       IoW-1:0] child_io_q     [NumBanks] [Nc];
+  bgw_bank_state_e                  state_q         [NumBanks];
+  bgw_bank_hdr_t                    hdr_q           [NumBanks];
+  bgw_parent_t                      parent_q        [NumBanks] [Np];
+  logic            [        Nc-1:0] child_valid_q   [NumBanks];
+  logic            [        Nc-1:0] child_on_row_q  [NumBanks];
+  logic            [ParentIdxW-1:0] child_parent_q  [NumBanks] [Nc];
+  logic            [      RowW-1:0] child_row_q     [NumBanks] [Nc];
+  logic            [       IoW-1:0] child_io_q      [NumBanks] [Nc];
   logic                             first_frozen_q;
+  logic                             has_open_q;
+  logic                             open_idx_q;
+  logic                             open_read_q;
+  logic                             present_idx_q;
+  logic                             present_child_q;
+  logic                             present_other_q;
+  logic                             bank_dead_q;
 
   // ---------------------------------------------------------------------------
   // Bank state decode
@@ -75,12 +82,12 @@ module bgw_collect
     end
   end
 
-  assign has_open    = |bank_open;
+  assign has_open    = has_open_q;
   assign has_pending = |bank_pending;
-  assign open_idx    = bank_open[1];
+  assign open_idx    = open_idx_q;
   assign pending_idx = bank_pending[1];
   assign free_idx    = !bank_free[0];
-  assign present_idx = (&bank_frozen) ? first_frozen_q : bank_frozen[1];
+  assign present_idx = present_idx_q;
 
   // ---------------------------------------------------------------------------
   // Input stage
@@ -100,20 +107,32 @@ module bgw_collect
   // ---------------------------------------------------------------------------
   // The lookup reads the bank that will be open when the report reaches the
   // update stage, so a report right behind a marker already sees its new bank.
-  logic                           b_valid_q;
-  logic                           b_eos_q;
-  logic                           b_abort_q;
-  logic [      RowW-1:0]          b_row_q;
-  logic [FailCountW-1:0]          b_count_q;
-  logic [ ReportIos-1:0][IoW-1:0] b_io_q;
-  logic [ ReportIos-1:0]          b_io_valid_q;
+  logic                          b_valid_q;
+  logic                          b_eos_q;
+  logic                          b_abort_q;
+  logic [     RowW-1:0]          b_row_q;
+  logic [ReportIos-1:0][IoW-1:0] b_io_q;
+  logic [ReportIos-1:0]          b_io_valid_q;
 
-  logic                           lookup_idx;
-  logic                           lookup_fwd;
-  logic [ ReportIos-1:0]          lookup_io_valid;
+  logic                          lookup_idx;
+  logic                          lookup_idx_d;
+  logic                          lookup_idx_q;
+  logic                          lookup_row_q;
+  logic                          lookup_io_q;
+  logic                          lookup_fwd;
+  logic [ReportIos-1:0]          lookup_io_valid;
 
-  assign lookup_idx = (has_open && !b_eos_q) ? open_idx : pending_idx;
+  assign lookup_idx = lookup_idx_q;
   assign lookup_fwd = b_valid_q && has_open && !b_eos_q;
+
+  // Spares of the lookup bank as the update stage will see them
+  logic [SpareCntW-1:0] lookup_ar;
+  logic [SpareCntW-1:0] lookup_ac;
+  logic                 lookup_spares_write;
+
+  assign lookup_spares_write = spares_valid_i && has_pending && (pending_idx == lookup_idx);
+  assign lookup_ar = lookup_spares_write ? spares_i.ar : hdr_q[lookup_idx].spares.ar;
+  assign lookup_ac = lookup_spares_write ? spares_i.ac : hdr_q[lookup_idx].spares.ac;
 
   always_comb begin
     for (int k = 0; k < ReportIos; k++) begin
@@ -126,6 +145,7 @@ module bgw_collect
   logic [ReportIos-1:0]                a_stored;
   logic [       Np-1:0]                a_par_row_hit;
   logic [ReportIos-1:0][       Np-1:0] a_par_io_hit;
+  logic                                a_row_over;
   logic [     CntW-1:0]                a_row_count;
   logic [ReportIos-1:0][     CntW-1:0] a_io_count;
   logic [       Nc-1:0]                a_child_on_row;
@@ -140,22 +160,27 @@ module bgw_collect
       .Nc  (Nc),
       .CntW(CntW)
   ) u_match (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
       .row_i          (report_q.row),
       .io_i           (report_q.io),
       .io_valid_i     (lookup_io_valid),
+      .count_i        (report_q.count),
+      .ac_i           (lookup_ac),
       .prev_valid_i   (lookup_fwd),
       .prev_row_i     (b_row_q),
       .prev_io_i      (b_io_q),
       .prev_io_valid_i(b_io_valid_q),
       .parent_i       (parent_q[lookup_idx]),
-      .child_valid_i  (child_valid_q[lookup_idx]),
-      .child_row_i    (child_row_q[lookup_idx]),
-      .child_io_i     (child_io_q[lookup_idx]),
+      .child_valid_i  (child_valid_q[lookup_row_q]),
+      .child_row_i    (child_row_q[lookup_row_q]),
+      .child_io_i     (child_io_q[lookup_io_q]),
       .row_must_o     (a_row_must),
       .io_must_o      (a_io_must),
       .stored_o       (a_stored),
       .par_row_hit_o  (a_par_row_hit),
       .par_io_hit_o   (a_par_io_hit),
+      .row_over_o     (a_row_over),
       .row_count_o    (a_row_count),
       .io_count_o     (a_io_count),
       .child_on_row_o (a_child_on_row),
@@ -171,6 +196,9 @@ module bgw_collect
   logic [ReportIos-1:0]                b_stored_q;
   logic [       Np-1:0]                b_par_row_hit_q;
   logic [ReportIos-1:0][       Np-1:0] b_par_io_hit_q;
+  logic [SpareCntW-1:0]                b_ar_q;
+  logic [SpareCntW-1:0]                b_ac_q;
+  logic                                b_row_over_q;
   logic [     CntW-1:0]                b_row_count_q;
   logic [ReportIos-1:0][     CntW-1:0] b_io_count_q;
   logic [       Nc-1:0]                b_child_on_row_q;
@@ -186,7 +214,6 @@ module bgw_collect
       b_eos_q          <= 1'b0;
       b_abort_q        <= 1'b0;
       b_row_q          <= '0;
-      b_count_q        <= '0;
       b_io_q           <= '0;
       b_io_valid_q     <= '0;
       b_row_must_q     <= 1'b0;
@@ -194,6 +221,9 @@ module bgw_collect
       b_stored_q       <= '0;
       b_par_row_hit_q  <= '0;
       b_par_io_hit_q   <= '0;
+      b_ar_q           <= '0;
+      b_ac_q           <= '0;
+      b_row_over_q     <= 1'b0;
       b_row_count_q    <= '0;
       b_io_count_q     <= '0;
       b_child_on_row_q <= '0;
@@ -207,7 +237,6 @@ module bgw_collect
       b_eos_q          <= report_q.eos;
       b_abort_q        <= report_q.eos && report_q.abort;
       b_row_q          <= report_q.row;
-      b_count_q        <= report_q.count;
       b_io_q           <= report_q.io;
       b_io_valid_q     <= lookup_io_valid;
       b_row_must_q     <= a_row_must;
@@ -215,6 +244,9 @@ module bgw_collect
       b_stored_q       <= a_stored;
       b_par_row_hit_q  <= a_par_row_hit;
       b_par_io_hit_q   <= a_par_io_hit;
+      b_ar_q           <= lookup_ar;
+      b_ac_q           <= lookup_ac;
+      b_row_over_q     <= a_row_over;
       b_row_count_q    <= a_row_count;
       b_io_count_q     <= a_io_count;
       b_child_on_row_q <= a_child_on_row;
@@ -240,8 +272,7 @@ module bgw_collect
   logic [       Nc-1:0]         prev_child_touched_q;
   logic [ReportIos-1:0][Nc-1:0] prev_child_alloc_q;
 
-  assign bank_dead    = hdr_q[open_idx].parent_overflow || hdr_q[open_idx].child_overflow ||
-                        hdr_q[open_idx].must_overflow;
+  assign bank_dead    = bank_dead_q;
   assign update_valid = b_valid_q && has_open && !bank_dead;
 
   logic                                 d_commit_row;
@@ -266,16 +297,18 @@ module bgw_collect
       .Nc  (Nc),
       .CntW(CntW)
   ) u_decide (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
       .report_valid_i       (update_valid),
-      .count_i              (b_count_q),
       .io_valid_i           (b_io_valid_q),
-      .ar_i                 (hdr_q[open_idx].spares.ar),
-      .ac_i                 (hdr_q[open_idx].spares.ac),
+      .ar_i                 (b_ar_q),
+      .ac_i                 (b_ac_q),
       .row_must_i           (b_row_must_q),
       .io_must_i            (b_io_must_q),
       .stored_i             (b_stored_q),
       .par_row_hit_i        (b_par_row_hit_q),
       .par_io_hit_i         (b_par_io_hit_q),
+      .row_over_i           (b_row_over_q),
       .row_count_i          (b_row_count_q),
       .io_count_i           (b_io_count_q),
       .child_on_row_i       (b_child_on_row_q),
@@ -291,8 +324,9 @@ module bgw_collect
       .prev_parent_entry_i  (prev_parent_entry_q),
       .prev_child_touched_i (prev_child_touched_q),
       .prev_child_alloc_i   (prev_child_alloc_q),
-      .parent_i             (parent_q[open_idx]),
-      .child_valid_i        (child_valid_q[open_idx]),
+      .bank_i               (open_read_q),
+      .parent_i             (parent_q),
+      .child_valid_i        (child_valid_q),
       .commit_row_o         (d_commit_row),
       .commit_io_o          (d_commit_io),
       .keep_o               (d_keep),
@@ -364,28 +398,84 @@ module bgw_collect
   assign close_open      = has_open && b_eos_q;
   assign release_present = bank_release_i && (|bank_frozen);
 
+  bgw_bank_state_e state_d        [NumBanks];
+  logic            first_frozen_d;
+
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      state_d[b] = state_q[b];
+    end
+    first_frozen_d = first_frozen_q;
+    if (release_present) begin
+      state_d[present_idx] = BankFree;
+    end
+    if (close_open) begin
+      state_d[open_idx] = b_abort_q ? BankFree : BankFrozen;
+      if (!b_abort_q) begin
+        first_frozen_d = !open_idx;
+      end
+    end
+    if (open_pending) begin
+      state_d[pending_idx] = BankOpen;
+    end
+    if (make_pending) begin
+      state_d[free_idx] = BankPending;
+    end
+  end
+
+  // The open, shown and lookup banks are decoded from the next state and
+  // registered, to keep the decode off the paths behind their wide muxes.
+  // The open bank has one copy for the reads of the update stage and one for
+  // its writes, and the lookup and shown banks one copy per group of bank
+  // fields, to share out the load of the selects. A bank that opens was
+  // cleared when it was taken from free, so its overflow flags start low.
+  logic [NumBanks-1:0] open_d;
+  logic [NumBanks-1:0] frozen_d;
+  logic                pending_d;
+  logic                present_idx_d;
+
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      open_d[b]   = state_d[b] == BankOpen;
+      frozen_d[b] = state_d[b] == BankFrozen;
+    end
+  end
+
+  assign pending_d     = state_d[1] == BankPending;
+  assign present_idx_d = (&frozen_d) ? first_frozen_d : frozen_d[1];
+  assign lookup_idx_d  = ((|open_d) && !report_q.eos) ? open_d[1] : pending_d;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int b = 0; b < NumBanks; b++) begin
         state_q[b] <= BankFree;
       end
-      first_frozen_q <= 1'b0;
+      first_frozen_q  <= 1'b0;
+      has_open_q      <= 1'b0;
+      open_idx_q      <= 1'b0;
+      open_read_q     <= 1'b0;
+      present_idx_q   <= 1'b0;
+      present_child_q <= 1'b0;
+      present_other_q <= 1'b0;
+      bank_dead_q     <= 1'b0;
+      lookup_idx_q    <= 1'b0;
+      lookup_row_q    <= 1'b0;
+      lookup_io_q     <= 1'b0;
     end else begin
-      if (release_present) begin
-        state_q[present_idx] <= BankFree;
+      for (int b = 0; b < NumBanks; b++) begin
+        state_q[b] <= state_d[b];
       end
-      if (close_open) begin
-        state_q[open_idx] <= b_abort_q ? BankFree : BankFrozen;
-        if (!b_abort_q) begin
-          first_frozen_q <= !open_idx;
-        end
-      end
-      if (open_pending) begin
-        state_q[pending_idx] <= BankOpen;
-      end
-      if (make_pending) begin
-        state_q[free_idx] <= BankPending;
-      end
+      first_frozen_q  <= first_frozen_d;
+      has_open_q      <= |open_d;
+      open_idx_q      <= open_d[1];
+      open_read_q     <= open_d[1];
+      present_idx_q   <= present_idx_d;
+      present_child_q <= present_idx_d;
+      present_other_q <= present_idx_d;
+      bank_dead_q     <= has_open && !close_open && (bank_dead || (update_valid && overflow));
+      lookup_idx_q    <= lookup_idx_d;
+      lookup_row_q    <= lookup_idx_d;
+      lookup_io_q     <= lookup_idx_d;
     end
   end
 
@@ -503,11 +593,12 @@ module bgw_collect
       bank_parent_o[j] = parent_q[present_idx][j];
     end
     for (int e = 0; e < Nc; e++) begin
-      bank_child_o[e].valid = child_valid_q[present_idx][e];
-      bank_child_o[e].on_row = child_on_row_q[present_idx][e];
-      bank_child_o[e].parent = child_parent_q[present_idx][e];
-      bank_child_o[e].other  = child_on_row_q[present_idx][e] ?
-                               RowW'(child_io_q[present_idx][e]) : child_row_q[present_idx][e];
+      bank_child_o[e].valid = child_valid_q[present_child_q][e];
+      bank_child_o[e].on_row = child_on_row_q[present_child_q][e];
+      bank_child_o[e].parent = child_parent_q[present_child_q][e];
+      bank_child_o[e].other  = child_on_row_q[present_child_q][e] ?
+                               RowW'(child_io_q[present_other_q][e]) :
+                               child_row_q[present_other_q][e];
     end
   end
 
@@ -613,6 +704,23 @@ module bgw_collect
 
   `BGW_ASSERT(OneOpenBank, $onehot0(bank_open), clk_i, rst_ni)
   `BGW_ASSERT(OnePendingBank, $onehot0(bank_pending), clk_i, rst_ni)
+  `BGW_ASSERT(OpenBank, {has_open_q, open_idx_q} == {|bank_open, bank_open[1]}, clk_i, rst_ni)
+  `BGW_ASSERT(OpenBankCopy, open_read_q == open_idx_q, clk_i, rst_ni)
+  `BGW_ASSERT(PresentBankCopy, {present_child_q, present_other_q} == {2{present_idx_q}}, clk_i,
+              rst_ni)
+  `BGW_ASSERT(
+      DeadBank,
+      has_open |-> (bank_dead_q == (hdr_q[open_idx].parent_overflow || hdr_q[open_idx].child_overflow || hdr_q[open_idx].must_overflow)),
+      clk_i, rst_ni)
+  `BGW_ASSERT(LookupBankCopy, {lookup_row_q, lookup_io_q} == {2{lookup_idx_q}}, clk_i, rst_ni)
+  `BGW_ASSERT(PresentBank, present_idx_q == ((&bank_frozen) ? first_frozen_q : bank_frozen[1]),
+              clk_i, rst_ni)
+  `BGW_ASSERT(LookupBank, lookup_idx_q == ((has_open && !b_eos_q) ? open_idx : pending_idx), clk_i,
+              rst_ni)
+  `BGW_ASSERT(
+      LookupSpares,
+      update_valid |-> ({b_ar_q, b_ac_q} == {hdr_q[open_idx].spares.ar, hdr_q[open_idx].spares.ac}),
+      clk_i, rst_ni)
   `BGW_ASSERT_KNOWN(BankStateKnown, {state_q[0], state_q[1]}, clk_i, rst_ni)
   `BGW_ASSERT(ParentsShareNoLine, &lines_apart, clk_i, rst_ni)
   `BGW_ASSERT(ChildHasParent, &children_owned, clk_i, rst_ni)

@@ -8,45 +8,53 @@
 module bgw_collect_match
   import bgw_pkg::*;
 #(
-  parameter int unsigned Np   = NumParents,
-  parameter int unsigned Nc   = NumChildren,
-  parameter int unsigned CntW = 5
+    parameter int unsigned Np   = NumParents,
+    parameter int unsigned Nc   = NumChildren,
+    parameter int unsigned CntW = 5
 ) (
-  // Report under lookup
-  input  logic [RowW-1:0]                     row_i,
-  input  logic [ReportIos-1:0][IoW-1:0]       io_i,
-  input  logic [ReportIos-1:0]                io_valid_i,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Report one stage ahead, whose update is not yet in the bank
-  input  logic                                prev_valid_i,
-  input  logic [RowW-1:0]                     prev_row_i,
-  input  logic [ReportIos-1:0][IoW-1:0]       prev_io_i,
-  input  logic [ReportIos-1:0]                prev_io_valid_i,
+    // Report under lookup
+    input logic [      RowW-1:0]          row_i,
+    input logic [ ReportIos-1:0][IoW-1:0] io_i,
+    input logic [ ReportIos-1:0]          io_valid_i,
+    input logic [FailCountW-1:0]          count_i,
 
-  // Bank contents
-  input  bgw_parent_t                         parent_i    [Np],
-  input  logic [Nc-1:0]                       child_valid_i,
-  input  logic [RowW-1:0]                     child_row_i [Nc],
-  input  logic [IoW-1:0]                      child_io_i  [Nc],
+    // Free I/O spares of the bank when the report reaches the update stage
+    input logic [SpareCntW-1:0] ac_i,
 
-  // Committed lines and stored faults
-  output logic                                row_must_o,
-  output logic [ReportIos-1:0]                io_must_o,
-  output logic [ReportIos-1:0]                stored_o,
-  output logic [Np-1:0]                       par_row_hit_o,
-  output logic [ReportIos-1:0][Np-1:0]        par_io_hit_o,
+    // Report one stage ahead, whose update is not yet in the bank
+    input logic                          prev_valid_i,
+    input logic [     RowW-1:0]          prev_row_i,
+    input logic [ReportIos-1:0][IoW-1:0] prev_io_i,
+    input logic [ReportIos-1:0]          prev_io_valid_i,
 
-  // Line fail counts and children on the report's lines
-  output logic [CntW-1:0]                     row_count_o,
-  output logic [ReportIos-1:0][CntW-1:0]      io_count_o,
-  output logic [Nc-1:0]                       child_on_row_o,
-  output logic [ReportIos-1:0][Nc-1:0]        child_on_io_o,
+    // Bank contents
+    input bgw_parent_t            parent_i     [Np],
+    input logic        [  Nc-1:0] child_valid_i,
+    input logic        [RowW-1:0] child_row_i  [Nc],
+    input logic        [ IoW-1:0] child_io_i   [Nc],
 
-  // Overlap with the report ahead
-  output logic                                same_row_o,
-  output logic [ReportIos-1:0][ReportIos-1:0] same_io_o,
-  output logic [ReportIos-1:0]                cross_row_o,
-  output logic [ReportIos-1:0]                cross_io_o
+    // Committed lines and stored faults
+    output logic                         row_must_o,
+    output logic [ReportIos-1:0]         io_must_o,
+    output logic [ReportIos-1:0]         stored_o,
+    output logic [       Np-1:0]         par_row_hit_o,
+    output logic [ReportIos-1:0][Np-1:0] par_io_hit_o,
+
+    // Line fail counts and children on the report's lines
+    output logic                           row_over_o,
+    output logic [     CntW-1:0]           row_count_o,
+    output logic [ReportIos-1:0][CntW-1:0] io_count_o,
+    output logic [       Nc-1:0]           child_on_row_o,
+    output logic [ReportIos-1:0][  Nc-1:0] child_on_io_o,
+
+    // Overlap with the report ahead
+    output logic                                same_row_o,
+    output logic [ReportIos-1:0][ReportIos-1:0] same_io_o,
+    output logic [ReportIos-1:0]                cross_row_o,
+    output logic [ReportIos-1:0]                cross_io_o
 );
 
   // ---------------------------------------------------------------------------
@@ -112,16 +120,22 @@ module bgw_collect_match
   // ---------------------------------------------------------------------------
   // Line fail counts
   // ---------------------------------------------------------------------------
+  // Balanced adder tree, to keep the count as shallow as its width
   function automatic logic [CntW-1:0] count_ones(input logic [Nc+Np-1:0] bits);
-    logic [CntW-1:0] sum;
-    sum = '0;
+    logic [Nc+Np-1:0][CntW-1:0] part;
     for (int pos = 0; pos < Nc + Np; pos++) begin
-      sum = sum + CntW'(bits[pos]);
+      part[pos] = CntW'(bits[pos]);
     end
-    return sum;
+    for (int width = 1; width < Nc + Np; width = width * 2) begin
+      for (int pos = 0; pos + width < Nc + Np; pos = pos + 2 * width) begin
+        part[pos] = part[pos] + part[pos+width];
+      end
+    end
+    return part[0];
   endfunction
 
   assign row_count_o = count_ones({par_row_hit_o, child_row_eq});
+  assign row_over_o  = (count_i > FailCountW'(ac_i)) || (count_i >= FailCountW'(FailCountSat));
 
   always_comb begin
     for (int k = 0; k < ReportIos; k++) begin
@@ -144,9 +158,29 @@ module bgw_collect_match
       end
       cross_row_o[k] = prev_valid_i && prev_io_valid_i[k] &&
                        (|(child_row_eq & child_prev_io_eq[k]));
-      cross_io_o[k]  = prev_valid_i && io_valid_i[k] &&
-                       (|(child_prev_row_eq & child_io_eq[k]));
+      cross_io_o[k] = prev_valid_i && io_valid_i[k] && (|(child_prev_row_eq & child_io_eq[k]));
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic [ReportIos-1:0] io_hit_single;
+  logic [ReportIos-1:0] io_overlap_single;
+
+  always_comb begin
+    for (int k = 0; k < ReportIos; k++) begin
+      io_hit_single[k]     = $onehot0(par_io_hit_o[k]);
+      io_overlap_single[k] = $onehot0(same_io_o[k]);
+    end
+  end
+`endif
+
+  `BGW_ASSERT(OneParentOnRow, $onehot0(par_row_hit_o), clk_i, rst_ni)
+  `BGW_ASSERT(OneParentOnIo, &io_hit_single, clk_i, rst_ni)
+  `BGW_ASSERT(OneOverlapPerIo, &io_overlap_single, clk_i, rst_ni)
+  `BGW_ASSERT(RowCountInRange, row_count_o <= CntW'(Np + Nc), clk_i, rst_ni)
+  `BGW_ASSERT(StoredFaultCounted, (|stored_o) |-> (row_count_o != '0), clk_i, rst_ni)
 
 endmodule

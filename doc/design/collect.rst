@@ -48,9 +48,43 @@ condition before it is registered, so the gate is off the update path.
 The lookup reads the bank that will be open when the report reaches the
 update stage. A report directly behind a marker therefore already compares
 against the bank that the marker opens, and it is never forwarded from the
-closing bank.
+closing bank. The free spares of that bank travel with the report, taken
+from ``spares_i`` when they are written in the lookup cycle.
 
-1.2 Report handling
+1.2 Update stage timing
+-----------------------
+
+The update stage is built so that only short logic follows the forwarded
+outcome of the report ahead. The measures are listed below.
+
+=========================  ====================================================
+Measure                    Effect
+=========================  ====================================================
+Registered bank selects    The open, lookup and shown banks are decoded from
+                           the next bank state and registered. Each select
+                           has copies for separate groups of bank fields, and
+                           the overflow flags of the open bank are kept in a
+                           register of their own.
+Corrected counts           Every count that a correction can produce is
+                           compared with ``ar`` and ``ac`` at the start of
+                           the cycle (row count -4 to +8, I/O count 0 to +2).
+                           The corrections, as one-hot counts, select one
+                           result.
+Free-entry ranks           Free entries and the children on each of the
+                           report's I/Os are ranked at the start of the cycle
+                           by a parallel prefix, in both banks, as
+                           thermometer codes saturated at four. The I/O
+                           commits only add up these parts.
+Parent ranks and limits    Requests, free parent entries and committed lines
+                           are counted as thermometer codes, so every grant
+                           and overflow check compares single bits.
+=========================  ====================================================
+
+The rank of a child entry is split by the I/O of the freeing commit. This is
+exact because the valid I/Os of a report differ, so no child sits on two of
+them (assertion ``FreedLinesApart``).
+
+1.3 Report handling
 -------------------
 
 A report is handled in the order below. A report of a bank with an overflow
@@ -76,7 +110,7 @@ its must flags, or a valid child entry. A parent whose row or I/O is committed
 therefore still counts on its other line. Every count so formed is a lower
 bound of the faults on that line, so each commit is necessary for any repair.
 
-1.3 Placement
+1.4 Placement
 -------------
 
 Faults are placed one at a time by ascending I/O. A fault on the row of a
@@ -87,7 +121,7 @@ become its row children even where they sit on the I/O of another parent.
 Line-only entries are never parents for placement, because faults on their
 line are dropped in step 1 or 2.
 
-1.4 Commits and absorption
+1.5 Commits and absorption
 --------------------------
 
 A committed row sets ``row_must`` of the parent on that row, or takes a new
@@ -101,7 +135,7 @@ children. New entries take the lowest free indices. Parent entries are taken
 in the order: line-only row, line-only I/Os by ascending I/O, then the new
 parent. Child entries are taken by ascending I/O of the fault.
 
-1.5 Early irreparability
+1.6 Early irreparability
 ------------------------
 
 The steps of one report are checked in the order row commit, I/O commits by
@@ -164,7 +198,8 @@ The outputs are listed below.
 ===================  =======================================================
 Port                 Behavior
 ===================  =======================================================
-``idle_free_o``      High while a bank is free or pending
+``idle_free_o``      High while a bank is free or pending and no marker is
+                     on ``fail_i`` or in the pipeline
 ``eos_o``            One-cycle pulse per marker, three cycles after it was on
                      ``fail_i``, also when no bank was open
 ``eos_abort_o``      High with ``eos_o`` for an abort marker
@@ -185,26 +220,70 @@ the cycle after a release, when the other frozen bank is shown.
 The concurrent assertions of ``bgw_collect`` are listed below. The storage
 invariants are checked on both banks in every cycle.
 
+=========================  ===================================================
+Assertion                  Property
+=========================  ===================================================
+``OneOpenBank``            At most one bank open
+``OnePendingBank``         At most one bank pending
+``BankStateKnown``         Bank states never unknown
+``ParentsShareNoLine``     No two parent entries hold the same row or I/O
+``ChildHasParent``         A valid child names a valid parent that is not
+                           line-only and shares its row or I/O
+``NoDuplicateFault``       No fault is stored twice
+``NoChildOnMustLine``      No child lies on a committed line
+``MustWithinSpares``       Committed lines within ``ar`` and ``ac`` unless
+                           ``must_overflow``
+``SparesOnlyWhenIdle``     ``spares_valid_i`` only with ``idle_free_o``
+``ReleaseOnlyWhenValid``   ``bank_release_i`` only with ``bank_valid_o``
+``AbortOnlyWithEos``       ``eos_abort_o`` only with ``eos_o``
+``BankStable``             Shown bank stable while held
+``ChildAllocFree``         A new child takes a free or freed entry
+``OpenBank``               Registered open bank equals the decoded state
+``OpenBankCopy``           Copies of the open bank select agree
+``PresentBank``            Registered shown bank equals the decoded state
+``PresentBankCopy``        Copies of the shown bank select agree
+``LookupBank``             Registered lookup bank equals the decoded state
+``LookupBankCopy``         Copies of the lookup bank select agree
+``LookupSpares``           Spares taken at the lookup equal those of the open
+                           bank at the update
+``DeadBank``               Registered overflow state equals the open bank's
+                           flags
+``ReportIosAscending``     Assumed: the valid I/Os of a report ascend
+=========================  ===================================================
+
+The assertions of ``bgw_collect_match`` are listed below.
+
 =======================  ===================================================
 Assertion                Property
 =======================  ===================================================
-``OneOpenBank``          At most one bank open
-``OnePendingBank``       At most one bank pending
-``BankStateKnown``       Bank states never unknown
-``ParentsShareNoLine``   No two parent entries hold the same row or I/O
-``ChildHasParent``       A valid child names a valid parent that is not
-                         line-only and shares its row or I/O
-``NoDuplicateFault``     No fault is stored twice
-``NoChildOnMustLine``    No child lies on a committed line
-``MustWithinSpares``     Committed lines within ``ar`` and ``ac`` unless
-                         ``must_overflow``
-``SparesOnlyWhenIdle``   ``spares_valid_i`` only with ``idle_free_o``
-``ReleaseOnlyWhenValid`` ``bank_release_i`` only with ``bank_valid_o``
-``AbortOnlyWithEos``     ``eos_abort_o`` only with ``eos_o``
-``BankStable``           Shown bank stable while held
-``ChildAllocFree``       A new child takes a free or freed entry
-``ReportIosAscending``   Assumed: the valid I/Os of a report ascend
+``OneParentOnRow``       At most one parent holds the report's row as a
+                         fault
+``OneParentOnIo``        At most one parent holds each I/O as a fault
+``OneOverlapPerIo``      Each I/O matches at most one I/O of the report
+                         ahead
+``RowCountInRange``      Row count within the number of entries
+``StoredFaultCounted``   A stored fault of the report is in the row count
 =======================  ===================================================
+
+The assertions of ``bgw_collect_decide`` are listed below.
+
+=========================  =================================================
+Assertion                  Property
+=========================  =================================================
+``OneOverflow``            At most one overflow flag
+``ParentGrantOneHot``      A parent entry serves at most one request
+``ParentRequestOneHot``    A request takes at most one parent entry
+``ParentAllocFree``        Only free parent entries are taken
+``ParentRequestServed``    Without overflow every parent request is served
+``ChildEntryOneHot``       A child entry takes at most one fault
+``ChildFaultOneHot``       A fault takes at most one child entry
+``ChildAllocFree``         Only empty or freed child entries are taken
+``ChildFaultServed``       Without overflow every new child is placed
+``FreedLinesApart``        Children freed on different I/Os are distinct
+``KeepNotCommitted``       No fault is kept on a committed I/O
+``RowCommitKeepsNothing``  A committed row stores no fault
+``OneNewParent``           At most one new parent per report
+=========================  =================================================
 
 4 Results
 =========
@@ -215,11 +294,11 @@ with RVT cells. The results are listed below.
 ======================================  ========================================
 Item                                    Result
 ======================================  ========================================
-Cells, registers                        14,102 cells, 1,898 registers
-Area                                    1,778 um2 per slot
+Cells, registers                        14,982 cells, 1,912 registers
+Area                                    1,820 um2 per slot
 Clock 1,667 ps                          Met by the layout estimate
-Clock 1,450 ps                          Missed by 80 ps, so the update stage
-                                        takes about 1.53 ns
+Clock 1,150 ps                          Met by the layout estimate, with
+                                        16,602 cells
 ======================================  ========================================
 
 The directed cases of ``dv/tests/unit/test_collect_smoke.py`` run at
