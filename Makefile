@@ -32,8 +32,12 @@ lint:
 	$(VERILATOR_LINT) -F $(COLLAR_F) --top-module bgw_collar
 	$(VERILATOR_LINT) -F $(COLLAR_F) --top-module bgw_collar \
 	  -GWords=2048 -GBits=72 -GDepth=3 -GReadLat=2 -GReadLatMax=2
+	$(VERILATOR_LINT) -F $(RTL_F) --top-module bgw_collect -GRs=2 -GCs=2
+	$(VERILATOR_LINT) -F $(RTL_F) --top-module bgw_analyze -GRs=2 -GCs=2
 	$(SLANG_LINT) -F $(RTL_F) --top bgw_top
 	$(SLANG_LINT) -F $(COLLAR_F) --top bgw_collar
+	$(SLANG_LINT) -F $(RTL_F) --top bgw_collect -G Rs=2 -G Cs=2
+	$(SLANG_LINT) -F $(RTL_F) --top bgw_analyze -G Rs=2 -G Cs=2
 
 # -----------------------------------------------------------------------------
 # Tests: one cocotb suite a line, each in its own build folder

@@ -1,8 +1,9 @@
 `verilator_config
 // Lint waivers, each with its reason
 
-// The package holds the slice's constants for every unit and the testbench
-lint_off -rule UNUSEDPARAM -file "*/bgw_pkg.sv"
+// Packages hold constants for several units and the testbench, and a lint of
+// one unit compiles every package of the file list
+lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
 
 // Helper functions take whole row and mux fields and use only their low bits
 lint_off -rule UNUSEDSIGNAL -file "*/bgw_pkg.sv"
