@@ -63,7 +63,8 @@ Command      Action
              entries, set the image valid, shift and update every chain
 ``Prepare``  Shift and update the group's chain if it is out of step, then
              write ``ar``, ``ac`` and the macro number of each slot into
-             collection
+             collection, all eight in one cycle in which every slot's
+             ``idle_free_o`` is high
 ``Merge``    Take the eight analysis results of the group, record each
              outcome, and with ``cmd_apply_i`` place new spares into the next
              free slots and shift and update the chain if a spare was added

@@ -25,6 +25,7 @@ module bgw_repair
     // Free spares towards collection
     output logic        [NumSlots-1:0] spares_valid_o,
     output bgw_spares_t [NumSlots-1:0] spares_o,
+    input  logic        [NumSlots-1:0] spares_ready_i,
 
     // Analysis results
     input  logic        [NumSlots-1:0] result_valid_i,
@@ -264,6 +265,7 @@ module bgw_repair
     StChain,
     StSpareRead,
     StSpareWait,
+    StSpareWrite,
     StResultWait,
     StSlotRead,
     StSlotWait,
@@ -282,7 +284,6 @@ module bgw_repair
   logic                              done_q;
   bgw_rep_status_t                   status_q;
   logic                              added_q;
-  logic            [   NumSlots-1:0] spares_valid_q;
   bgw_spares_t     [   NumSlots-1:0] spares_q;
   logic            [   NumSlots-1:0] result_ready_q;
   logic            [(1<<GroupW)-1:0] in_step_padded;
@@ -399,7 +400,6 @@ module bgw_repair
       chain_group_q  <= '0;
       load_start_q   <= 1'b0;
       prog_start_q   <= 1'b0;
-      spares_valid_q <= '0;
       spares_q       <= '0;
       result_ready_q <= '0;
     end else begin
@@ -407,7 +407,6 @@ module bgw_repair
       chain_start_q  <= 1'b0;
       load_start_q   <= 1'b0;
       prog_start_q   <= 1'b0;
-      spares_valid_q <= '0;
       result_ready_q <= '0;
 
       unique case (state_q)
@@ -511,16 +510,22 @@ module bgw_repair
 
         StSpareWait: begin
           if (agent_rvalid_q) begin
-            spares_valid_q[slot_q] <= 1'b1;
             spares_q[slot_q].macro <= {group_q, slot_q};
             spares_q[slot_q].ar    <= SpareCntW'(SpareRows) - count_enables(read_row_en);
             spares_q[slot_q].ac    <= SpareCntW'(SpareIos) - count_enables(read_io_en);
             slot_q                 <= slot_q + 1'b1;
             if (slot_q == SlotW'(LastSlot)) begin
-              state_q <= StFinish;
+              state_q <= StSpareWrite;
             end else begin
               state_q <= StSpareRead;
             end
+          end
+        end
+
+        // All eight slots in one cycle in which every bank can take them
+        StSpareWrite: begin
+          if (&spares_ready_i) begin
+            state_q <= StFinish;
           end
         end
 
@@ -598,7 +603,9 @@ module bgw_repair
   assign done_o         = done_q;
   assign status_o       = status_q;
   assign image_valid_o  = image_valid_q;
-  assign spares_valid_o = spares_valid_q;
+  // A marker reaching collection can close the idle bank's chance to take the
+  // spares at any cycle, so the write is qualified by the same cycle's ready.
+  assign spares_valid_o = {NumSlots{(state_q == StSpareWrite) && (&spares_ready_i)}};
   assign spares_o       = spares_q;
   assign result_ready_o = result_ready_q;
 

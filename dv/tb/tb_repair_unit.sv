@@ -97,6 +97,7 @@ module tb_repair_unit
       .image_valid_o (image_valid_o),
       .spares_valid_o(spares_valid_o),
       .spares_o      (spares),
+      .spares_ready_i('1),
       .result_valid_i(result_valid_i),
       .result_i      (result),
       .result_ready_o(result_ready_o),
