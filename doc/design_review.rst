@@ -1,0 +1,146 @@
+==========================
+Bangweulu-BISR plan review
+==========================
+
+The plan was reviewed twice before design work by reviewers who had only the
+requirements and the plan. The first review worked concrete cases through the
+plan and recomputed its budgets. The second read the plan and the requirements
+only, so its cases were checked against the design as it stands. Each finding
+below gives the failing case, its severity, the fix in the specification and
+the design, and the test or run that covers it, named by the make target that runs it.
+
+1 Findings of the first review
+==============================
+
+The findings of the first review are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - DR-1
+     - A one-node-per-cycle search with a 138-cycle cap reached the only
+       8-spare solution of an 18-fault map at node 223, and a tie on the
+       first fault cost 125 dead nodes on a second map, so about 3.5% of
+       random maps near the spare limits were lost.
+     - High
+     - The search is exhaustive within its budget. The worst tree is split
+       into fixed subtrees searched in parallel at two or more nodes per
+       cycle, forced lines cut branches, and the cap is a safety limit that
+       the worst tree fits under.
+     - ``make test-analyze``: ``search_cap_maps`` (both maps, optimal 8 spares, search finished) and ``full_tree``; ``make test-corner_d1`` and ``test-corner_d3``: ``analysis_latency_worst_map``
+   * - DR-2
+     - Free spares switched at session start while the bank switched at the
+       marker, so a fault at the last address of one group was judged
+       against the next group's spares.
+     - High
+     - ``ar``, ``ac`` and the macro number belong to the bank and switch
+       with the marker.
+     - ``make test-analyze``: ``bank_switch``; ``make test-collect_top`` (depth 3): ``bank_switch_back_to_back``
+   * - DR-3
+     - A second fuse load stacked entries on the image, and a run after a
+       core reset without a load shifted empty chains over fused repairs.
+     - High
+     - Every load clears the image first. The image has a valid flag that a
+       core reset clears, and runs and programming are refused while it is
+       clear.
+     - ``make test-repair_load_tb``: ``test_dr3_reload_and_refusal``
+   * - DR-4
+     - A partly programmed entry could read as a valid repair of another
+       row or macro.
+     - High
+     - Every bit but the kind bits is programmed and read back first, and
+       the kind bits last in a request of their own. A mismatch blows the
+       whole entry to kind 3 and retries the slot once.
+     - ``make test-repair_fuse_tb``: ``test_dr4_refused_bits``, ``test_dr4_reset_between_words``
+   * - DR-5
+     - After an abort, reports still in flight landed in the next session's
+       bank.
+     - High
+     - The abort sends a marker with an abort flag down the test path, the
+       bank it closes is discarded, and the block stays busy until the
+       markers return.
+     - ``make test-slice_d3``: ``test_abort_then_other_group``; ``make test-corner_d3``: ``abort_then_other_group_outcomes``; ``make test-analyze``: ``abort_marker``
+   * - DR-6
+     - Collars of different round-trip latency returned reports of two
+       groups in the same cycle, and the OR merge mixed them.
+     - High
+     - Every collar of a slice has the same issue-to-report latency.
+     - ``make test-slice_d1`` and ``test-slice_d3``: ``test_back_to_back_data_tag`` (data group 15, then the tag group, because a run takes groups in ascending order)
+   * - DR-7
+     - A program write during the boot's fuse load was accepted, so the boot
+       ran a mixed program.
+     - Medium
+     - Busy covers boot, load, sessions, retests, chain shifts and
+       programming, and protected writes while busy complete with
+       ``PSLVERR``.
+     - ``make test-slice_boot``: ``boot_program_write_refused``
+   * - DR-8
+     - A TAP access just after a core reset's release had two outcomes, one
+       seen by each domain.
+     - Medium
+     - The core domain alone decides the outcome, and a request already
+       high when the core's synchronizer has filled is answered with an
+       error.
+     - ``make test-tap_reset_tb``: ``test_dr8_core_reset_release``
+   * - DR-9
+     - APB and TAP shared the repair window index.
+     - Medium
+     - The macro number is part of the window address.
+     - ``make test-tap_tb``: ``test_dr9_window_reads``
+
+2 Findings of the second review
+===============================
+
+The cases of the second review are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - SR-1
+     - An unprogrammable fuse word held an all-zero entry that ended the
+       list, so verified entries after it never loaded.
+     - High
+     - A load reads all 204 entries and skips empty ones. Appending still
+       starts after the last non-empty entry.
+     - ``make test-repair_fuse_tb``: ``test_unprogrammable_word``
+   * - SR-2
+     - A TAP scan that captured "not done" could still issue its own access
+       at Update-DR and overwrite the result the tester was waiting for.
+     - Medium
+     - Update-DR issues an access only if the same scan's Capture-DR saw
+       ``done = 1`` and the issue bit is set.
+     - ``make test-tap_reset_tb``: ``test_done_rule_and_pending_reset``
+   * - SR-3
+     - A reset of one domain cleared handshake payload that the other domain
+       was about to sample.
+     - Medium
+     - The payload and response registers of the crossing have no reset and
+       change only on issue and completion. After a core reset the core
+       waits 64 cycles before it answers a request that is still high.
+     - ``make test-tap_reset_tb``: ``test_tap_reset_alone``, ``test_core_reset_alone``. The sampling window itself is shorter than a cycle and is not reached in zero-delay simulation
+   * - SR-4
+     - An abort just after a session boundary discarded the completed bank
+       of the earlier group and closed the aborted one as a normal session.
+     - High
+     - The marker carries an abort flag in the request and the report, and
+       only a bank closed by a flagged marker is discarded.
+     - ``make test-review_d3``: four abort placements around a group boundary; ``abort_before_last_op`` fails, see the README's known issues
+   * - SR-5
+     - A reset during a single-word entry write left a valid entry for a
+       wrong row.
+     - High
+     - The kind bits of every entry are programmed in a separate final
+       request after the rest has been read back correctly.
+     - ``make test-review_d3``: ``reset_between_body_and_kind``
