@@ -8,25 +8,25 @@
 module bgw_analyze
   import bgw_pkg::*;
 #(
-  parameter  int unsigned Rs = SpareRows,
-  parameter  int unsigned Cs = SpareIos,
-  localparam int unsigned Np = Rs + Cs,
-  localparam int unsigned Nc = Rs * (Cs - 1) + Cs * (Rs - 1)
+    parameter  int unsigned Rs = SpareRows,
+    parameter  int unsigned Cs = SpareIos,
+    localparam int unsigned Np = Rs + Cs,
+    localparam int unsigned Nc = Rs * (Cs - 1) + Cs * (Rs - 1)
 ) (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Frozen bank from collection
-  input  logic          bank_valid_i,
-  input  bgw_bank_hdr_t bank_hdr_i,
-  input  bgw_parent_t   bank_parent_i [Np],
-  input  bgw_child_t    bank_child_i  [Nc],
-  output logic          bank_release_o,
+    // Frozen bank from collection
+    input  logic          bank_valid_i,
+    input  bgw_bank_hdr_t bank_hdr_i,
+    input  bgw_parent_t   bank_parent_i [Np],
+    input  bgw_child_t    bank_child_i  [Nc],
+    output logic          bank_release_o,
 
-  // Result, held until taken
-  output logic        result_valid_o,
-  output bgw_result_t result_o,
-  input  logic        result_ready_i
+    // Result, held until taken
+    output logic        result_valid_o,
+    output bgw_result_t result_o,
+    input  logic        result_ready_i
 );
 
   // ---------------------------------------------------------------------------
@@ -321,7 +321,10 @@ module bgw_analyze
     end
   end
 
-  assign start = (state_q == StLoad) & go_search;
+  // The node units, the best solution and the cycle count are cleared in
+  // every load cycle, also when no search follows, to keep the root check off
+  // their wide clear. Nothing reads them before the next search.
+  assign start = state_q == StLoad;
 
   always_ff @(posedge clk_i) begin
     if (state_q == StLoad) begin
@@ -353,68 +356,88 @@ module bgw_analyze
 
   for (genvar u = 0; u < NumUnits; u++) begin : g_unit
     bgw_analyze_node #(
-      .Rs        (Rs),
-      .Cs        (Cs),
-      .Unit      (u),
-      .SplitDepth(SplitDepth)
+        .Rs        (Rs),
+        .Cs        (Cs),
+        .Unit      (u),
+        .SplitDepth(SplitDepth)
     ) u_node (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .start_i        (start),
-      .run_i          (state_q == StSearch),
-      .root_uncov_i   (root_uncov),
-      .root_need_i    (root_need_q),
-      .rows_left_i    (rows_left_q),
-      .ios_left_i     (ios_left_q),
-      .row_match_i    (row_match_q),
-      .io_match_i     (io_match_q),
-      .best_valid_i   (best_q.valid),
-      .best_cost_i    (best_q.cost),
-      .best_owner_i   (best_q.owner),
-      .cand_valid_o   (cand[u].valid),
-      .cand_cost_o    (cand[u].cost),
-      .cand_owner_o   (cand[u].owner),
-      .cand_rows_o    (cand[u].rows),
-      .cand_ios_o     (cand[u].ios),
-      .cand_row_pick_o(cand[u].row_pick),
-      .cand_io_pick_o (cand[u].io_pick),
-      .done_o         (ctx_done[2*u+1:2*u])
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .start_i        (start),
+        .run_i          (state_q == StSearch),
+        .root_uncov_i   (root_uncov),
+        .root_need_i    (root_need_q),
+        .rows_left_i    (rows_left_q),
+        .ios_left_i     (ios_left_q),
+        .row_match_i    (row_match_q),
+        .io_match_i     (io_match_q),
+        .best_valid_i   (best_q.valid),
+        .best_cost_i    (best_q.cost),
+        .best_owner_i   (best_q.owner),
+        .cand_valid_o   (cand[u].valid),
+        .cand_cost_o    (cand[u].cost),
+        .cand_owner_o   (cand[u].owner),
+        .cand_rows_o    (cand[u].rows),
+        .cand_ios_o     (cand[u].ios),
+        .cand_row_pick_o(cand[u].row_pick),
+        .cand_io_pick_o (cand[u].io_pick),
+        .done_o         (ctx_done[2*u+1:2*u])
     );
   end
 
-  // Best solution, candidates of one cycle compared as a tree
+  // Best solution. The candidates of one cycle and the best so far are
+  // compared in pairs at once, and the choice of the former tree (pairs of
+  // units, then the two winners, then the best) is decoded from the pairwise
+  // results, so a single compare sits on the path.
+  logic [NumUnits-1:0][NumUnits-1:0] cand_wins;
+  logic [NumUnits-1:0]               cand_beats_best;
+  logic [NumUnits-1:0]               cand_take;
+
   always_comb begin
-    solution_t winner[NumUnits];
     for (int u = 0; u < NumUnits; u++) begin
-      winner[u] = cand[u];
+      for (int v = 0; v < NumUnits; v++) begin
+        cand_wins[u][v] = wins(cand[u].valid, {cand[u].cost, cand[u].owner}, cand[v].valid,
+                               {cand[v].cost, cand[v].owner});
+      end
+      cand_beats_best[u] = wins(cand[u].valid, {cand[u].cost, cand[u].owner}, best_q.valid,
+                                {best_q.cost, best_q.owner});
     end
+  end
+
+  always_comb begin
+    logic [NumUnits-1:0] alive;
+    alive = '1;
     for (int stride = 1; stride < NumUnits; stride = stride * 2) begin
       for (int u = 0; u + stride < NumUnits; u = u + 2 * stride) begin
-        if (!wins(
-                winner[u].valid,
-                {
-                  winner[u].cost, winner[u].owner
-                },
-                winner[u+stride].valid,
-                {
-                  winner[u+stride].cost, winner[u+stride].owner
-                }
-            )) begin
-          winner[u] = winner[u+stride];
+        logic left_wins;
+        left_wins = 1'b0;
+        for (int l = u; l < u + stride; l++) begin
+          for (int r = u + stride; r < u + 2 * stride && r < NumUnits; r++) begin
+            left_wins = left_wins | (alive[l] & alive[r] & cand_wins[l][r]);
+          end
+        end
+        for (int l = u; l < u + stride; l++) begin
+          alive[l] = alive[l] & left_wins;
+        end
+        for (int r = u + stride; r < u + 2 * stride && r < NumUnits; r++) begin
+          alive[r] = alive[r] & ~left_wins;
         end
       end
     end
+    cand_take = alive & cand_beats_best;
+  end
 
+  always_comb begin
     best_d = best_q;
     if (start) begin
       best_d = '0;
-    end else if (state_q == StSearch && wins(
-            winner[0].valid,
-            {winner[0].cost, winner[0].owner},
-            best_q.valid,
-            {best_q.cost, best_q.owner}
-        )) begin
-      best_d = winner[0];
+    end else if (state_q == StSearch && (|cand_take)) begin
+      best_d = '0;
+      for (int u = 0; u < NumUnits; u++) begin
+        if (cand_take[u]) begin
+          best_d = best_d | cand[u];
+        end
+      end
     end
   end
 

@@ -8,45 +8,45 @@
 module bgw_analyze_node
   import bgw_pkg::*;
 #(
-  parameter  int unsigned Rs         = SpareRows,
-  parameter  int unsigned Cs         = SpareIos,
-  parameter  int unsigned Unit       = 0,
-  parameter  int unsigned SplitDepth = 3,
-  localparam int unsigned Np         = Rs + Cs,
-  localparam int unsigned Nc         = Rs * (Cs - 1) + Cs * (Rs - 1),
-  localparam int unsigned Nf         = Np + Nc,
-  localparam int unsigned IdxW       = $clog2(Nf),
-  localparam int unsigned CostW      = $clog2(Rs + Cs + 1),
-  localparam int unsigned CtxW       = SplitDepth
+    parameter  int unsigned Rs         = SpareRows,
+    parameter  int unsigned Cs         = SpareIos,
+    parameter  int unsigned Unit       = 0,
+    parameter  int unsigned SplitDepth = 3,
+    localparam int unsigned Np         = Rs + Cs,
+    localparam int unsigned Nc         = Rs * (Cs - 1) + Cs * (Rs - 1),
+    localparam int unsigned Nf         = Np + Nc,
+    localparam int unsigned IdxW       = $clog2(Nf),
+    localparam int unsigned CostW      = $clog2(Rs + Cs + 1),
+    localparam int unsigned CtxW       = SplitDepth
 ) (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Search control
-  input logic                         start_i,
-  input logic                         run_i,
-  input logic [       Nf-1:0]         root_uncov_i,
-  input logic [    CostW-1:0]         root_need_i,
-  input logic [SpareCntW-1:0]         rows_left_i,
-  input logic [SpareCntW-1:0]         ios_left_i,
-  input logic [       Nf-1:0][Nf-1:0] row_match_i,
-  input logic [       Nf-1:0][Nf-1:0] io_match_i,
+    // Search control
+    input logic                         start_i,
+    input logic                         run_i,
+    input logic [       Nf-1:0]         root_uncov_i,
+    input logic [    CostW-1:0]         root_need_i,
+    input logic [SpareCntW-1:0]         rows_left_i,
+    input logic [SpareCntW-1:0]         ios_left_i,
+    input logic [       Nf-1:0][Nf-1:0] row_match_i,
+    input logic [       Nf-1:0][Nf-1:0] io_match_i,
 
-  // Shared best solution
-  input logic             best_valid_i,
-  input logic [CostW-1:0] best_cost_i,
-  input logic [ CtxW-1:0] best_owner_i,
+    // Shared best solution
+    input logic             best_valid_i,
+    input logic [CostW-1:0] best_cost_i,
+    input logic [ CtxW-1:0] best_owner_i,
 
-  // Solution found in this cycle
-  output logic                           cand_valid_o,
-  output logic [    CostW-1:0]           cand_cost_o,
-  output logic [     CtxW-1:0]           cand_owner_o,
-  output logic [SpareCntW-1:0]           cand_rows_o,
-  output logic [SpareCntW-1:0]           cand_ios_o,
-  output logic [       Rs-1:0][IdxW-1:0] cand_row_pick_o,
-  output logic [       Cs-1:0][IdxW-1:0] cand_io_pick_o,
+    // Solution found in this cycle
+    output logic                           cand_valid_o,
+    output logic [    CostW-1:0]           cand_cost_o,
+    output logic [     CtxW-1:0]           cand_owner_o,
+    output logic [SpareCntW-1:0]           cand_rows_o,
+    output logic [SpareCntW-1:0]           cand_ios_o,
+    output logic [       Rs-1:0][IdxW-1:0] cand_row_pick_o,
+    output logic [       Cs-1:0][IdxW-1:0] cand_io_pick_o,
 
-  output logic [1:0] done_o
+    output logic [1:0] done_o
 );
 
   // ---------------------------------------------------------------------------
@@ -95,20 +95,21 @@ module bgw_analyze_node
   // ---------------------------------------------------------------------------
   // Context state
   // ---------------------------------------------------------------------------
-  node_t             node_q  [2];
-  node_t             node_d  [2];
+  node_t             node_q       [2];
+  node_t             node_d       [2];
   logic   [     1:0] done_q;
   logic   [     1:0] done_d;
-  node_t             stack_q [2] [StackDepth];
-  node_t             stack_d [2] [StackDepth];
-  logic   [ SpW-1:0] sp_q    [2];
-  logic   [ SpW-1:0] sp_d    [2];
+  node_t             stack_q      [2] [StackDepth];
+  node_t             stack_d      [2] [StackDepth];
+  logic   [ SpW-1:0] sp_q         [2];
+  logic   [ SpW-1:0] sp_d         [2];
   logic              phase_q;
+  logic              phase_node_q;
   stage_t            stage_q;
   stage_t            stage_d;
 
   // Context identifiers, one per subtree in depth-first order
-  logic   [CtxW-1:0] ctx_id  [2];
+  logic   [CtxW-1:0] ctx_id       [2];
   assign ctx_id[0] = CtxW'(2 * Unit);
   assign ctx_id[1] = CtxW'(2 * Unit + 1);
 
@@ -121,25 +122,36 @@ module bgw_analyze_node
   logic  [  Nf-1:0] io_mask;
   node_t            node_a;
 
-  assign node_a = node_q[phase_q];
+  // Own copy of the phase for the wide node select
+  assign node_a = node_q[phase_node_q];
 
+  // Every bit below is a reduction OR of its own, so each one maps to a
+  // balanced tree rather than a chain across the faults.
   always_comb begin
-    logic seen;
-    seen = 1'b0;
     for (int i = 0; i < Nf; i++) begin
-      first_hot[i] = node_a.uncov[i] & ~seen;
-      seen         = seen | node_a.uncov[i];
+      logic [Nf-1:0] below;
+      below        = node_a.uncov & ((Nf'(1) << i) - Nf'(1));
+      first_hot[i] = node_a.uncov[i] & ~(|below);
     end
   end
 
   always_comb begin
-    first_idx = '0;
-    row_mask  = '0;
-    io_mask   = '0;
-    for (int i = 0; i < Nf; i++) begin
-      first_idx = first_idx | ({IdxW{first_hot[i]}} & IdxW'(i));
-      row_mask  = row_mask | ({Nf{first_hot[i]}} & row_match_i[i]);
-      io_mask   = io_mask | ({Nf{first_hot[i]}} & io_match_i[i]);
+    for (int w = 0; w < IdxW; w++) begin
+      logic [Nf-1:0] index_terms;
+      for (int i = 0; i < Nf; i++) begin
+        index_terms[i] = first_hot[i] & (((i >> w) & 1) == 1);
+      end
+      first_idx[w] = |index_terms;
+    end
+    for (int b = 0; b < Nf; b++) begin
+      logic [Nf-1:0] row_terms;
+      logic [Nf-1:0] io_terms;
+      for (int i = 0; i < Nf; i++) begin
+        row_terms[i] = first_hot[i] & row_match_i[i][b];
+        io_terms[i]  = first_hot[i] & io_match_i[i][b];
+      end
+      row_mask[b] = |row_terms;
+      io_mask[b]  = |io_terms;
     end
   end
 
@@ -405,17 +417,19 @@ module bgw_analyze_node
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      done_q  <= '1;
-      phase_q <= 1'b0;
-      stage_q <= '0;
+      done_q       <= '1;
+      phase_q      <= 1'b0;
+      phase_node_q <= 1'b0;
+      stage_q      <= '0;
       for (int k = 0; k < 2; k++) begin
         sp_q[k] <= '0;
       end
     end else begin
-      done_q  <= done_d;
-      phase_q <= start_i ? 1'b0 : ~phase_q;
-      stage_q <= stage_d;
-      sp_q    <= sp_d;
+      done_q       <= done_d;
+      phase_q      <= start_i ? 1'b0 : ~phase_q;
+      phase_node_q <= start_i ? 1'b0 : ~phase_q;
+      stage_q      <= stage_d;
+      sp_q         <= sp_d;
     end
   end
 
@@ -448,6 +462,7 @@ module bgw_analyze_node
   `BGW_ASSERT(PushRoom_A, !(stage_q.valid && push) || sp_q[ctx_b] < SpW'(StackDepth), clk_i, rst_ni)
   `BGW_ASSERT(NodeUncovered_A, !stage_q.valid || done_q[ctx_b] || stage_q.node.uncov != '0, clk_i,
               rst_ni)
+  `BGW_ASSERT(PhaseCopy_A, phase_node_q == phase_q, clk_i, rst_ni)
   `BGW_ASSERT_KNOWN(DoneKnown_A, done_o, clk_i, rst_ni)
 
 endmodule

@@ -38,6 +38,9 @@ module bgw_collect
 );
 
   localparam int unsigned CntW = $clog2(Np + Nc + ReportIos + 1);
+  localparam int unsigned LookupCopies = 2;
+  localparam int unsigned ParentCopies = 4;
+  localparam int unsigned ReadCopies = 3;
 
   // ---------------------------------------------------------------------------
   // Bank storage
@@ -53,7 +56,7 @@ module bgw_collect
   logic                             first_frozen_q;
   logic                             has_open_q;
   logic                             open_idx_q;
-  logic                             open_read_q;
+  logic            [ReadCopies-1:0] open_read_q;
   logic                             present_idx_q;
   logic                             present_child_q;
   logic                             present_other_q;
@@ -107,20 +110,22 @@ module bgw_collect
   // ---------------------------------------------------------------------------
   // The lookup reads the bank that will be open when the report reaches the
   // update stage, so a report right behind a marker already sees its new bank.
-  logic                          b_valid_q;
-  logic                          b_eos_q;
-  logic                          b_abort_q;
-  logic [     RowW-1:0]          b_row_q;
-  logic [ReportIos-1:0][IoW-1:0] b_io_q;
-  logic [ReportIos-1:0]          b_io_valid_q;
+  logic                             b_valid_q;
+  logic                             b_eos_q;
+  logic                             b_abort_q;
+  logic [        RowW-1:0]          b_row_q;
+  logic [   ReportIos-1:0][IoW-1:0] b_io_q;
+  logic [   ReportIos-1:0]          b_io_valid_q;
 
-  logic                          lookup_idx;
-  logic                          lookup_idx_d;
-  logic                          lookup_idx_q;
-  logic                          lookup_row_q;
-  logic                          lookup_io_q;
-  logic                          lookup_fwd;
-  logic [ReportIos-1:0]          lookup_io_valid;
+  logic                             lookup_idx;
+  logic                             lookup_idx_d;
+  logic                             lookup_idx_q;
+  logic                             lookup_valid_q;
+  logic [ParentCopies-1:0]          lookup_parent_q;
+  logic [LookupCopies-1:0]          lookup_row_q;
+  logic [LookupCopies-1:0]          lookup_io_q;
+  logic                             lookup_fwd;
+  logic [   ReportIos-1:0]          lookup_io_valid;
 
   assign lookup_idx = lookup_idx_q;
   assign lookup_fwd = b_valid_q && has_open && !b_eos_q;
@@ -137,6 +142,24 @@ module bgw_collect
   always_comb begin
     for (int k = 0; k < ReportIos; k++) begin
       lookup_io_valid[k] = report_q.valid && (report_q.count > FailCountW'(k));
+    end
+  end
+
+  // Entries of the lookup bank, each group of entries on its own copy of the
+  // select
+  bgw_parent_t            lookup_parent      [Np];
+  logic        [  Nc-1:0] lookup_child_valid;
+  logic        [RowW-1:0] lookup_child_row   [Nc];
+  logic        [ IoW-1:0] lookup_child_io    [Nc];
+
+  always_comb begin
+    for (int j = 0; j < Np; j++) begin
+      lookup_parent[j] = parent_q[lookup_parent_q[j%ParentCopies]][j];
+    end
+    lookup_child_valid = child_valid_q[lookup_valid_q];
+    for (int c = 0; c < Nc; c++) begin
+      lookup_child_row[c] = child_row_q[lookup_row_q[c%LookupCopies]][c];
+      lookup_child_io[c]  = child_io_q[lookup_io_q[c%LookupCopies]][c];
     end
   end
 
@@ -171,10 +194,10 @@ module bgw_collect
       .prev_row_i     (b_row_q),
       .prev_io_i      (b_io_q),
       .prev_io_valid_i(b_io_valid_q),
-      .parent_i       (parent_q[lookup_idx]),
-      .child_valid_i  (child_valid_q[lookup_row_q]),
-      .child_row_i    (child_row_q[lookup_row_q]),
-      .child_io_i     (child_io_q[lookup_io_q]),
+      .parent_i       (lookup_parent),
+      .child_valid_i  (lookup_child_valid),
+      .child_row_i    (lookup_child_row),
+      .child_io_i     (lookup_child_io),
       .row_must_o     (a_row_must),
       .io_must_o      (a_io_must),
       .stored_o       (a_stored),
@@ -282,6 +305,7 @@ module bgw_collect
   logic                                 d_parent_overflow;
   logic                                 d_child_overflow;
   logic                                 d_must_overflow;
+  logic                                 d_overflow;
   logic [       Np-1:0]                 d_parent_alloc;
   logic [       Np-1:0]                 d_parent_line_only;
   logic [       Np-1:0]                 d_parent_set_row_must;
@@ -334,6 +358,7 @@ module bgw_collect
       .parent_overflow_o    (d_parent_overflow),
       .child_overflow_o     (d_child_overflow),
       .must_overflow_o      (d_must_overflow),
+      .overflow_o           (d_overflow),
       .parent_alloc_o       (d_parent_alloc),
       .parent_line_only_o   (d_parent_line_only),
       .parent_set_row_must_o(d_parent_set_row_must),
@@ -349,7 +374,7 @@ module bgw_collect
   logic          apply;
   logic [Nc-1:0] child_alloc_any;
 
-  assign overflow = d_parent_overflow || d_child_overflow || d_must_overflow;
+  assign overflow = d_overflow;
   assign apply    = update_valid && !overflow;
 
   always_comb begin
@@ -453,14 +478,16 @@ module bgw_collect
       first_frozen_q  <= 1'b0;
       has_open_q      <= 1'b0;
       open_idx_q      <= 1'b0;
-      open_read_q     <= 1'b0;
+      open_read_q     <= '0;
       present_idx_q   <= 1'b0;
       present_child_q <= 1'b0;
       present_other_q <= 1'b0;
       bank_dead_q     <= 1'b0;
       lookup_idx_q    <= 1'b0;
-      lookup_row_q    <= 1'b0;
-      lookup_io_q     <= 1'b0;
+      lookup_valid_q  <= 1'b0;
+      lookup_parent_q <= '0;
+      lookup_row_q    <= '0;
+      lookup_io_q     <= '0;
     end else begin
       for (int b = 0; b < NumBanks; b++) begin
         state_q[b] <= state_d[b];
@@ -468,14 +495,16 @@ module bgw_collect
       first_frozen_q  <= first_frozen_d;
       has_open_q      <= |open_d;
       open_idx_q      <= open_d[1];
-      open_read_q     <= open_d[1];
+      open_read_q     <= {ReadCopies{open_d[1]}};
       present_idx_q   <= present_idx_d;
       present_child_q <= present_idx_d;
       present_other_q <= present_idx_d;
       bank_dead_q     <= has_open && !close_open && (bank_dead || (update_valid && overflow));
       lookup_idx_q    <= lookup_idx_d;
-      lookup_row_q    <= lookup_idx_d;
-      lookup_io_q     <= lookup_idx_d;
+      lookup_valid_q  <= lookup_idx_d;
+      lookup_parent_q <= {ParentCopies{lookup_idx_d}};
+      lookup_row_q    <= {LookupCopies{lookup_idx_d}};
+      lookup_io_q     <= {LookupCopies{lookup_idx_d}};
     end
   end
 
@@ -705,14 +734,17 @@ module bgw_collect
   `BGW_ASSERT(OneOpenBank, $onehot0(bank_open), clk_i, rst_ni)
   `BGW_ASSERT(OnePendingBank, $onehot0(bank_pending), clk_i, rst_ni)
   `BGW_ASSERT(OpenBank, {has_open_q, open_idx_q} == {|bank_open, bank_open[1]}, clk_i, rst_ni)
-  `BGW_ASSERT(OpenBankCopy, open_read_q == open_idx_q, clk_i, rst_ni)
+  `BGW_ASSERT(OpenBankCopy, open_read_q == {ReadCopies{open_idx_q}}, clk_i, rst_ni)
   `BGW_ASSERT(PresentBankCopy, {present_child_q, present_other_q} == {2{present_idx_q}}, clk_i,
               rst_ni)
   `BGW_ASSERT(
       DeadBank,
       has_open |-> (bank_dead_q == (hdr_q[open_idx].parent_overflow || hdr_q[open_idx].child_overflow || hdr_q[open_idx].must_overflow)),
       clk_i, rst_ni)
-  `BGW_ASSERT(LookupBankCopy, {lookup_row_q, lookup_io_q} == {2{lookup_idx_q}}, clk_i, rst_ni)
+  `BGW_ASSERT(
+      LookupBankCopy,
+      {lookup_parent_q, lookup_valid_q, lookup_row_q, lookup_io_q} == {(ParentCopies + 2 * LookupCopies + 1) {lookup_idx_q}},
+      clk_i, rst_ni)
   `BGW_ASSERT(PresentBank, present_idx_q == ((&bank_frozen) ? first_frozen_q : bank_frozen[1]),
               clk_i, rst_ni)
   `BGW_ASSERT(LookupBank, lookup_idx_q == ((has_open && !b_eos_q) ? open_idx : pending_idx), clk_i,

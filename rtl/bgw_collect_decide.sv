@@ -9,9 +9,10 @@ module bgw_collect_decide
   import bgw_pkg::*;
   import bgw_collect_pkg::*;
 #(
-    parameter int unsigned Np   = NumParents,
-    parameter int unsigned Nc   = NumChildren,
-    parameter int unsigned CntW = 5
+    parameter int unsigned Np = NumParents,
+    parameter int unsigned Nc = NumChildren,
+    parameter int unsigned CntW = 5,
+    localparam int unsigned ReadCopies = 3
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -50,9 +51,9 @@ module bgw_collect_decide
     input logic [ReportIos-1:0][Nc-1:0] prev_child_alloc_i,
 
     // Current bank state
-    input logic                 bank_i,
-    input bgw_parent_t          parent_i     [NumBanks][Np],
-    input logic        [Nc-1:0] child_valid_i[NumBanks],
+    input logic        [ReadCopies-1:0] bank_i,
+    input bgw_parent_t                  parent_i     [NumBanks][Np],
+    input logic        [        Nc-1:0] child_valid_i[NumBanks],
 
     // Decision
     output logic                 commit_row_o,
@@ -62,6 +63,7 @@ module bgw_collect_decide
     output logic                 parent_overflow_o,
     output logic                 child_overflow_o,
     output logic                 must_overflow_o,
+    output logic                 overflow_o,
 
     // Parent updates
     output logic [Np-1:0]                parent_alloc_o,
@@ -256,14 +258,16 @@ module bgw_collect_decide
     end
   end
 
-  assign child_valid = child_valid_i[bank_i];
-  assign parent_free = bank_parent_free[bank_i];
-  assign free_rank   = bank_free_rank[bank_i];
-  assign free_enough = bank_free_enough[bank_i];
-  assign rows_full   = bank_rows_full[bank_i];
-  assign ios_full    = bank_ios_full[bank_i];
-  assign empty_rank  = bank_empty_rank[bank_i];
-  assign empty_total = bank_empty_total[bank_i];
+  // One copy of the bank select each for the child valid bits, the empty
+  // ranks and the parent summaries
+  assign child_valid = child_valid_i[bank_i[0]];
+  assign empty_rank  = bank_empty_rank[bank_i[1]];
+  assign empty_total = bank_empty_total[bank_i[1]];
+  assign parent_free = bank_parent_free[bank_i[2]];
+  assign free_rank   = bank_free_rank[bank_i[2]];
+  assign free_enough = bank_free_enough[bank_i[2]];
+  assign rows_full   = bank_rows_full[bank_i[2]];
+  assign ios_full    = bank_ios_full[bank_i[2]];
 
   // ---------------------------------------------------------------------------
   // Forwarded view of the report's lines
@@ -349,7 +353,14 @@ module bgw_collect_decide
     end
   end
 
-  assign keep_o = (live && !row_commit) ? (fresh & ~io_commit) : '0;
+  // Placement and child allocation are worked out as if the row were not
+  // committed, and a row commit clears them at the end. This keeps the row
+  // count off the long allocation path, and is exact because a committed row
+  // stores nothing.
+  logic [ReportIos-1:0] keep_open;
+
+  assign keep_open = live ? (fresh & ~io_commit) : '0;
+  assign keep_o    = row_commit ? '0 : keep_open;
 
   // ---------------------------------------------------------------------------
   // Placement
@@ -369,29 +380,33 @@ module bgw_collect_decide
       io_parent[k]     = par_io_hit_i[k] |
                          ((|(same_io_i[k] & prev_new_parent_i)) ? prev_parent_entry_i : '0);
       has_io_parent[k] = |io_parent[k];
-      candidate[k] = keep_o[k] && !has_io_parent[k] && !has_row_parent;
+      candidate[k] = keep_open[k] && !has_io_parent[k] && !has_row_parent;
     end
   end
 
   // Faults are placed one at a time by ascending I/O. The first one off every
   // parent line becomes the parent, so faults after it are its row children
   // even where they sit on another parent's I/O.
+  logic [ReportIos-1:0] new_parent_open;
   logic [ReportIos-1:0] after_parent;
+  logic [ReportIos-1:0] child_req_open;
 
   always_comb begin
-    new_parent_o = '0;
+    new_parent_open = '0;
     for (int k = ReportIos - 1; k >= 0; k--) begin
       if (candidate[k]) begin
-        new_parent_o = ReportIos'(1) << k;
+        new_parent_open = ReportIos'(1) << k;
       end
     end
     after_parent = '0;
     for (int k = 1; k < ReportIos; k++) begin
-      after_parent[k] = after_parent[k-1] || new_parent_o[k-1];
+      after_parent[k] = after_parent[k-1] || new_parent_open[k-1];
     end
   end
 
-  assign child_req = keep_o & ~new_parent_o;
+  assign new_parent_o   = row_commit ? '0 : new_parent_open;
+  assign child_req_open = keep_open & ~new_parent_open;
+  assign child_req      = row_commit ? '0 : child_req_open;
 
   // ---------------------------------------------------------------------------
   // Parent allocation
@@ -430,6 +445,26 @@ module bgw_collect_decide
         end
         parent_grant[j][q] = parent_free[j] && parent_req[q] && rank_match;
       end
+    end
+  end
+
+  // Entry of the new parent when the row is not committed, for the parent
+  // index of its row children. Only the line-only I/O requests rank before it.
+  logic [Np-1:0] new_parent_open_entry;
+
+  always_comb begin
+    logic [ReqW-1:0] seen;
+    seen = '0;
+    for (int k = 0; k < ReportIos; k++) begin
+      seen = line_inc(seen, parent_req[k+1]);
+    end
+    for (int j = 0; j < Np; j++) begin
+      logic rank_match;
+      rank_match = 1'b0;
+      for (int r = 0; r < ReqW; r++) begin
+        rank_match = rank_match | (free_rank[j][r] && line_equal(seen, r));
+      end
+      new_parent_open_entry[j] = parent_free[j] && (|new_parent_open) && rank_match;
     end
   end
 
@@ -498,7 +533,7 @@ module bgw_collect_decide
     child_need = '0;
     for (int k = 0; k < ReportIos; k++) begin
       child_rank[k] = child_need;
-      child_need    = child_need + RankW'(child_req[k]);
+      child_need    = child_need + RankW'(child_req_open[k]);
     end
   end
 
@@ -543,16 +578,19 @@ module bgw_collect_decide
     end
   end
 
-  assign row_parent_index = onehot_index(has_row_parent ? row_parent : new_parent_onehot);
+  assign row_parent_index = onehot_index(has_row_parent ? row_parent : new_parent_open_entry);
+
+  logic [ReportIos-1:0][Nc-1:0] child_alloc_open;
 
   always_comb begin
     for (int e = 0; e < Nc; e++) begin
       child_on_row_o[e] = 1'b0;
       child_parent_o[e] = '0;
       for (int k = 0; k < ReportIos; k++) begin
-        child_alloc_o[k][e] = child_free[e] && child_req[k] &&
+        child_alloc_open[k][e] = child_free[e] && child_req_open[k] &&
             therm_equal(child_free_rank[e], child_rank[k]);
-        if (child_alloc_o[k][e]) begin
+        child_alloc_o[k][e] = child_alloc_open[k][e] && !row_commit;
+        if (child_alloc_open[k][e]) begin
           child_on_row_o[e] = has_row_parent || after_parent[k];
           child_parent_o[e] = (has_row_parent || after_parent[k]) ? row_parent_index :
               onehot_index(io_parent[k]);
@@ -616,8 +654,27 @@ module bgw_collect_decide
     end
   end
 
+  // Any failing step, as one flat OR for the write enables. The counts that
+  // each step checks do not depend on the earlier steps, so this equals the
+  // OR of the three flags without their priority chain.
+  logic [ReportIos-1:0] io_step_fails;
+  logic [ReportIos-1:0] place_step_fails;
+
+  always_comb begin
+    for (int k = 0; k < ReportIos; k++) begin
+      io_step_fails[k] = (io_commit[k] && (|(ios_before[k+1] & ios_full))) ||
+                         (parent_req[k+1] && (|(req_before[k+2] & ~free_enough)));
+      place_step_fails[k] = !therm_above(free_total, child_rank[k]) && child_req_open[k];
+    end
+  end
+
+  assign overflow_o = (row_commit && rows_full) || (parent_req[0] && !free_enough[0]) ||
+                      (|io_step_fails) ||
+                      (!row_commit && ((|place_step_fails) ||
+                                       ((|new_parent_open) && (|(req_before[ReqW] & ~free_enough)))));
+
   assign commit_row_o = row_commit;
-  assign commit_io_o  = io_commit;
+  assign commit_io_o = io_commit;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -669,6 +726,7 @@ module bgw_collect_decide
   end
 `endif
 
+  `BGW_ASSERT(OverflowAny, overflow_o == overflow, clk_i, rst_ni)
   `BGW_ASSERT(OneOverflow, $onehot0({parent_overflow_o, child_overflow_o, must_overflow_o}), clk_i,
               rst_ni)
   `BGW_ASSERT(ParentGrantOneHot, &grant_single, clk_i, rst_ni)

@@ -454,35 +454,70 @@ module bgw_regs
     status_word[StGroupLo+:GroupW] = group;
   end
 
+  // The read word is decoded twice, from the shared access address and
+  // straight from paddr_i for prdata_o, to keep psel_i and penable_i off the
+  // address path of an APB read. In the access phase both addresses are equal.
+  localparam int unsigned ReadPorts = 2;
+  localparam int unsigned ReadAcc = 0;
+  localparam int unsigned ReadApb = 1;
+
+  logic [ReadPorts-1:0][RegAddrW-1:0] read_addr;
+  logic [ReadPorts-1:0][RegDataW-1:0] read_word;
+  logic [ReadPorts-1:0]               read_mapped;
+  logic [ReadPorts-1:0]               read_win;
+
+  assign read_addr[ReadAcc] = acc_addr;
+  assign read_addr[ReadApb] = paddr_i;
+
   always_comb begin
-    rd_data = '0;
-    unique case (1'b1)
-      sel_id:         rd_data = IdValue;
-      sel_ctrl:       rd_data[0] = repair_en_q;
-      sel_status:     rd_data = status_word;
-      sel_error: begin
-        rd_data[ErrCodeW-1:0]              = err_code;
-        rd_data[ErrEntryLo+:FuseEntryIdxW] = err_entry;
-      end
-      sel_group_mask: rd_data[NumGroups-1:0] = group_mask_q;
-      sel_bg_mask:    rd_data[NumBgs-1:0] = bg_mask_q;
-      sel_prog_len:   rd_data[ElemIdxW-1:0] = prog_len_q;
-      sel_cycles:     rd_data = cycles;
-      sel_irq_status: rd_data[NumIrqs-1:0] = irq_status_q;
-      sel_irq_enable: rd_data[NumIrqs-1:0] = irq_enable_q;
-      sel_summary: begin
-        rd_data[SumFault]                 = sum_fault;
-        rd_data[SumRepaired]              = sum_repaired;
-        rd_data[SumIrrep]                 = sum_irreparable;
-        rd_data[SumRetestsLo+:RetestSatW] = sum_retests;
-      end
-      sel_elem: begin
-        rd_data[ElemCtrlW-1:0]       = elem_q[elem_index][ElemCtrlW-1:0];
-        rd_data[ElemOpsLo+:ElemOpsW] = elem_q[elem_index].ops;
-      end
-      default:        rd_data = '0;
-    endcase
+    for (int p = 0; p < ReadPorts; p++) begin
+      logic [RegAddrW-1:0] addr;
+      logic                addr_aligned;
+      logic                addr_elem;
+      logic [ElemIdxW-1:0] addr_index;
+      addr = read_addr[p];
+      addr_aligned = addr[ByteW-1:0] == '0;
+      addr_index = addr[ElemHi-1:ElemLo];
+      addr_elem = addr_aligned && (addr[RegAddrW-1:ElemHi] == OffElem[RegAddrW-1:ElemHi]);
+      read_win[p]    = addr_aligned && addr[WinBit] &&
+                       (addr[WinBit-1:WinMacroLo] <= MacroW'(NumMacros - 1));
+      read_mapped[p] = (addr == OffId) || (addr == OffCtrl) || (addr == OffCmd)
+                    || (addr == OffStatus) || (addr == OffError) || (addr == OffGroupMask)
+                    || (addr == OffBgMask) || (addr == OffProgLen) || (addr == OffCycles)
+                    || (addr == OffIrqStatus) || (addr == OffIrqEnable) || (addr == OffSummary)
+                    || addr_elem || read_win[p];
+
+      read_word[p] = '0;
+      unique case (1'b1)
+        addr == OffId:        read_word[p] = IdValue;
+        addr == OffCtrl:      read_word[p][0] = repair_en_q;
+        addr == OffStatus:    read_word[p] = status_word;
+        addr == OffError: begin
+          read_word[p][ErrCodeW-1:0]              = err_code;
+          read_word[p][ErrEntryLo+:FuseEntryIdxW] = err_entry;
+        end
+        addr == OffGroupMask: read_word[p][NumGroups-1:0] = group_mask_q;
+        addr == OffBgMask:    read_word[p][NumBgs-1:0] = bg_mask_q;
+        addr == OffProgLen:   read_word[p][ElemIdxW-1:0] = prog_len_q;
+        addr == OffCycles:    read_word[p] = cycles;
+        addr == OffIrqStatus: read_word[p][NumIrqs-1:0] = irq_status_q;
+        addr == OffIrqEnable: read_word[p][NumIrqs-1:0] = irq_enable_q;
+        addr == OffSummary: begin
+          read_word[p][SumFault]                 = sum_fault;
+          read_word[p][SumRepaired]              = sum_repaired;
+          read_word[p][SumIrrep]                 = sum_irreparable;
+          read_word[p][SumRetestsLo+:RetestSatW] = sum_retests;
+        end
+        addr_elem: begin
+          read_word[p][ElemCtrlW-1:0]       = elem_q[addr_index][ElemCtrlW-1:0];
+          read_word[p][ElemOpsLo+:ElemOpsW] = elem_q[addr_index].ops;
+        end
+        default:              read_word[p] = '0;
+      endcase
+    end
   end
+
+  assign rd_data = read_word[ReadAcc];
 
   // ---------------------------------------------------------------------------
   // Repair window
@@ -543,7 +578,15 @@ module bgw_regs
   assign apb_done  = apb_access && (!acc_win_read || (win_state_q == WinHeld));
   assign pready_o  = rst_ni && apb_done;
   assign pslverr_o = pready_o && acc_err;
-  assign prdata_o  = (!apb_done || acc_write || acc_err) ? '0 : acc_win_read ? win_data_q : rd_data;
+
+  // Read data from the APB decode, equal to the shared one in the access phase
+  logic apb_read_win;
+  logic apb_read_ok;
+
+  assign apb_read_win = !pwrite_i && read_win[ReadApb];
+  assign apb_read_ok  = apb_access && !pwrite_i && read_mapped[ReadApb] &&
+                        (!apb_read_win || (win_state_q == WinHeld));
+  assign prdata_o = !apb_read_ok ? '0 : apb_read_win ? win_data_q : read_word[ReadApb];
 
   // ---------------------------------------------------------------------------
   // TAP response
@@ -587,6 +630,10 @@ module bgw_regs
   // Assertions
   // ---------------------------------------------------------------------------
   `BGW_ASSERT(a_pslverr_ready, pslverr_o |-> pready_o, clk_i, rst_ni)
+  `BGW_ASSERT(
+      a_apb_read_decode,
+      apb_access |-> ({read_word[ReadApb], read_mapped[ReadApb], read_win[ReadApb]} == {rd_data, mapped, sel_win}),
+      clk_i, rst_ni)
   `BGW_ASSERT(
       a_no_program_write_busy,
       commit && busy |-> !(sel_ctrl || sel_group_mask || sel_bg_mask || sel_prog_len || sel_elem),

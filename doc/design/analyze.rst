@@ -132,8 +132,12 @@ B      Count both lines, apply the forced and exhausted cuts, build both
 
 The stack holds ``Rs + Cs - 3`` nodes per context (5 at Rs = Cs = 4). A node
 holds its uncovered set, its row and I/O counts and the fault index of every
-chosen line. The four candidates of one cycle are compared in a tree and
-written into the best-solution register in that cycle. Because a context's next
+chosen line. The four candidates of one cycle are compared in pairs with each
+other and with the best solution at once, the winner of the former comparison
+tree (pairs of units, then the two pair winners) is decoded from these results,
+and it is written into the best-solution register in that cycle. The node units,
+the best solution and the cycle count are cleared in every load cycle, also when
+no search follows, because nothing reads them outside a search. Because a context's next
 stage B comes two cycles after its last, it always sees its own previous
 solution.
 
@@ -215,6 +219,7 @@ Assertion             Property
 ``NodeUncovered_A``   A node being expanded has an uncovered fault
 ``RowsBound_A``       A node never holds more rows than are free
 ``IosBound_A``        A node never holds more I/Os than are free
+``PhaseCopy_A``       The copy of the phase for the node select agrees
 ====================  ==========================================================
 
 6 Unit test

@@ -78,6 +78,11 @@ Free-entry ranks           Free entries and the children on each of the
 Parent ranks and limits    Requests, free parent entries and committed lines
                            are counted as thermometer codes, so every grant
                            and overflow check compares single bits.
+Row commit applied last    Placement and child allocation are worked out as
+                           if the row were not committed, and a row commit
+                           clears them at the end.
+Flat overflow              The write enables take any failing step as one
+                           OR, without the priority that names the flag.
 =========================  ====================================================
 
 The rank of a child entry is split by the I/O of the freeing commit. This is
@@ -279,6 +284,7 @@ Assertion                  Property
 ``ChildFaultOneHot``       A fault takes at most one child entry
 ``ChildAllocFree``         Only empty or freed child entries are taken
 ``ChildFaultServed``       Without overflow every new child is placed
+``OverflowAny``            The flat overflow equals the OR of the flags
 ``FreedLinesApart``        Children freed on different I/Os are distinct
 ``KeepNotCommitted``       No fault is kept on a committed I/O
 ``RowCommitKeepsNothing``  A committed row stores no fault

@@ -29,7 +29,7 @@ in the cycle that carries its own response. When an APB access phase and a TAP
 request meet, the APB access is performed first and the TAP access in the next
 free cycle, which is the next cycle for an ordinary register because an APB
 transfer always spends a setup cycle before its next access phase. Both ports
-share one address decoder and obey the same access rules, and the TAP gets
+share one address decoder for the access rules and obey the same rules, and the TAP gets
 ``err`` where APB gets ``PSLVERR``.
 
 1.2 Access rules
@@ -194,7 +194,10 @@ Bit  Source
 
 The read multiplexer, the address decoder and the write enables lie between
 the APB inputs and the outputs or register inputs of one cycle, so ordinary
-registers need no wait state. The cycle count subtracts in the cycle after the
+registers need no wait state. The read word for ``prdata_o`` is decoded a
+second time straight from ``paddr_i``, which keeps ``psel_i`` and
+``penable_i`` off its address path. In the access phase both decodes see the
+same address. The cycle count subtracts in the cycle after the
 marker returns and the time base only increments, so no path holds more than
 one 32-bit adder.
 
