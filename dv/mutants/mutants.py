@@ -14,6 +14,8 @@ run   applies each row of the enabled units to a copy of rtl/ and runs the
 
 import argparse
 import csv
+import os
+from concurrent.futures import ThreadPoolExecutor
 import hashlib
 import re
 import shutil
@@ -51,13 +53,13 @@ CONTROL_WORDS = re.compile(
 
 # Units, their files and the suite and test filter that must catch a mutant
 UNITS = {
-    "march": ("bgw_march", "slice_d1", ""),
-    "collar": ("bgw_collar", "slice_d3", ""),
+    "march": ("bgw_march", "march_unit", ""),
+    "collar": ("bgw_collar", "collar_unit_pad", ""),
     "collect": ("bgw_collect", "analyze", ""),
     "analyze": ("bgw_analyze", "analyze", ""),
-    "regs": ("bgw_regs", "slice_d1", ""),
-    "repair": ("bgw_repair|bgw_fuse|bgw_chain", "repair", ""),
-    "tap": ("bgw_tap", "tap", ""),
+    "regs": ("bgw_regs|bgw_sched", "regs_unit", ""),
+    "repair": ("bgw_repair|bgw_fuse", "repair_unit", ""),
+    "tap": ("bgw_tap", "tap_tb", ""),
 }
 
 
@@ -76,8 +78,39 @@ def candidate_lines():
         if unit is None or path.name.endswith("_pkg.sv"):
             continue
         in_block_comment = False
+        sim_only = 0
+        macro_depth = 0
+        depth = 0
+        reset_depth = None
         for number, text in enumerate(path.read_text().splitlines(), start=1):
             code = text.split("//", 1)[0]
+            # Assertion macros may run over several lines
+            if macro_depth or code.strip().startswith("`BGW_"):
+                macro_depth += code.count("(") - code.count(")")
+                macro_depth = max(macro_depth, 0)
+                continue
+            # Reset values and loop headers are left out
+            opened = len(re.findall(r"\bbegin\b", code))
+            closed = len(re.findall(r"\bend\b", code))
+            if reset_depth is None and re.search(r"if\s*\(\s*!\s*rst_n\w*\s*\)", code):
+                reset_depth = depth
+            depth += opened - closed
+            if reset_depth is not None:
+                if depth <= reset_depth:
+                    reset_depth = None
+                continue
+            if re.match(r"\s*for\s*\(", code):
+                continue
+            # Checking logic for simulation only is no RTL fault
+            if re.match(r"\s*`ifndef\s+SYNTHESIS", code):
+                sim_only += 1
+                continue
+            if sim_only:
+                if re.match(r"\s*`if", code):
+                    sim_only += 1
+                elif re.match(r"\s*`endif", code):
+                    sim_only -= 1
+                continue
             if "/*" in code:
                 in_block_comment = True
             if in_block_comment:
@@ -153,44 +186,49 @@ def draw(args):
     print(f"{len(picked)} rows added, {len(rows)} in the table")
 
 
+def run_one(row):
+    """Apply one row to a copy of rtl/ and run its test; returns (verdict, text)."""
+    work = ROOT / "build" / "mutants" / row["id"]
+    if work.exists():
+        shutil.rmtree(work)
+    shutil.copytree(ROOT / "rtl", work / "rtl")
+    target = work / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return "broken", f"{row['id']}: line gone ({row['file']}:{row['line']})"
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    command = ["make", "--no-print-directory", f"test-{row['suite']}",
+               f"RTL_DIR={work / 'rtl'}", f"BUILD={work / 'build'}",
+               f"TEST_FILTER={row['test']}"]
+    result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+    results = work / "build" / row["suite"] / "results.xml"
+    if not results.exists():
+        return "broken", f"{row['id']}: no results (build error or crash), not a kill"
+    if result.returncode != 0:
+        return "killed", f"{row['id']}: killed by {row['suite']} {row['test']}".rstrip()
+    if row["waiver"]:
+        return "waived", f"{row['id']}: survived, waived: {row['waiver']}"
+    return "survived", f"{row['id']}: SURVIVED {row['file']}:{row['line']}: {row['new']}"
+
+
 def run(args):
     rows = [row for row in read_table() if row["unit"] in args.units]
     if args.only:
         rows = [row for row in rows if row["id"] in args.only]
-    killed = survived = broken = 0
-    for row in rows:
-        work = ROOT / "build" / "mutants" / row["id"]
-        if work.exists():
-            shutil.rmtree(work)
-        shutil.copytree(ROOT / "rtl", work / "rtl")
-        target = work / row["file"].replace("rtl/", "rtl/", 1)
-        lines = target.read_text().splitlines(keepends=True)
-        index = int(row["line"]) - 1
-        if index >= len(lines) or lines[index].strip() != row["old"]:
-            print(f"{row['id']}: line gone ({row['file']}:{row['line']})")
-            broken += 1
-            continue
-        indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-        lines[index] = indent + row["new"] + "\n"
-        target.write_text("".join(lines))
-        command = ["make", "--no-print-directory", f"test-{row['suite']}",
-                   f"RTL_DIR={work / 'rtl'}", f"BUILD={work / 'build'}",
-                   f"TEST_FILTER={row['test']}"]
-        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
-        results = work / "build" / row["suite"] / "results.xml"
-        if not results.exists():
-            print(f"{row['id']}: no results (build error or crash), not a kill")
-            broken += 1
-        elif result.returncode != 0:
-            print(f"{row['id']}: killed by {row['suite']} {row['test']}".rstrip())
-            killed += 1
-        elif row["waiver"]:
-            print(f"{row['id']}: survived, waived: {row['waiver']}")
-        else:
-            print(f"{row['id']}: SURVIVED {row['file']}:{row['line']}: {row['new']}")
-            survived += 1
-    print(f"mutants: {killed} killed, {survived} survived, {broken} not run")
-    return 1 if survived or broken else 0
+    counts = {"killed": 0, "survived": 0, "broken": 0, "waived": 0}
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for verdict, text in pool.map(run_one, rows):
+            counts[verdict] += 1
+            print(text, flush=True)
+    print(f"mutants: {counts['killed']} killed, {counts['survived']} survived, "
+          f"{counts['waived']} waived, {counts['broken']} not run")
+    if not rows:
+        print("mutants: no row for the enabled units")
+        return 1
+    return 1 if counts["survived"] or counts["broken"] else 0
 
 
 def main():
@@ -202,6 +240,7 @@ def main():
     p_run = sub.add_parser("run")
     p_run.add_argument("--units", nargs="+", required=True)
     p_run.add_argument("--only", nargs="*")
+    p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
