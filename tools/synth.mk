@@ -21,8 +21,17 @@ define synth_run
 	@grep -E "FLOW-040" $(SYNTH_DIR)/$(1).log || (echo "no timing summary in $(1).log"; exit 1)
 endef
 
-.PHONY: synth synth-top synth-collar
-synth: synth-top synth-collar
+.PHONY: synth synth-top synth-collar synth-units
+synth: synth-top synth-collar synth-units
+
+# Each unit alone, for its cell count
+synth-units:
+	$(call synth_run,bgw_regs,bgw_regs,syn/bgw_top.sdc,rtl/bgw.f,)
+	$(call synth_run,bgw_march,bgw_march,syn/bgw_top.sdc,rtl/bgw.f,)
+	$(call synth_run,bgw_collect,bgw_collect,syn/bgw_top.sdc,rtl/bgw.f,)
+	$(call synth_run,bgw_analyze,bgw_analyze,syn/bgw_top.sdc,rtl/bgw.f,)
+	$(call synth_run,bgw_repair,bgw_repair,syn/bgw_top.sdc,rtl/bgw.f,)
+	$(call synth_run,bgw_tap,bgw_tap,syn/bgw_top.sdc,rtl/bgw.f,)
 
 synth-top:
 	$(call synth_run,bgw_top,bgw_top,syn/bgw_top.sdc,rtl/bgw.f,)
