@@ -49,3 +49,6 @@ $(eval $(call suite,formal_signature,bgw_signature_check,unit.test_formal_props,
 
 # Abort at a session boundary and core reset in fuse programming
 $(eval $(call suite,review_d3,tb_slice,test_top_review,$(SLICE) -GDepth=3))
+
+# Core side of the TAP crossing on its own
+$(eval $(call suite,tap_core_unit,bgw_tap_core,unit.test_tap_core_unit,))
