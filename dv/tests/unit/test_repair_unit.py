@@ -193,11 +193,13 @@ class Env:
         dut.cmd_i.value = cmd
         dut.cmd_group_i.value = group
         dut.cmd_apply_i.value = apply
-        while True:
+        for _ in range(limit):
             accepted = bool(dut.cmd_ready_o.value)
             await FallingEdge(dut.clk_i)
             if accepted:
                 break
+        else:
+            raise AssertionError(f"command {cmd} not accepted in {limit} cycles")
         dut.cmd_valid_i.value = 0
         start = self.cycle
         for _ in range(limit):
@@ -618,8 +620,12 @@ async def test_reset_inside_straddling_entry(dut):
 
     # Reset as the first body word of entry 1 is acknowledged
     task = cocotb.start_soon(env.command(CMD_PROGRAM))
-    while not env.program_requests:
+    for _ in range(100_000):
+        if env.program_requests:
+            break
         await FallingEdge(dut.clk_i)
+    else:
+        raise AssertionError("no program request in 100,000 cycles")
     task.cancel()
     dut.cmd_valid_i.value = 0
     await env.reset()
