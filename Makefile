@@ -74,7 +74,7 @@ elab:
 # -----------------------------------------------------------------------------
 # Mutants of the units whose own tests pass
 # -----------------------------------------------------------------------------
-MUTANT_UNITS ?=
+MUTANT_UNITS ?= march collar collect analyze regs repair tap
 
 mutants:
 	@if [ -n "$(strip $(MUTANT_UNITS))" ]; then \

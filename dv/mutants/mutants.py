@@ -19,6 +19,7 @@ from concurrent.futures import ThreadPoolExecutor
 import hashlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
 from pathlib import Path
@@ -45,6 +46,10 @@ OPERATORS = [
     (r"(?<![&|])&(?![&=])", "|"),
     (r"(?<![&|])\|(?![|=])", "&"),
 ]
+
+# A run that outlives this wall-clock limit gets no verdict; only the
+# testbench's own cycle watchdogs count as kills
+WALL_LIMIT_S = 1200
 
 CONTROL_WORDS = re.compile(
     r"state|valid|ready|req|ack|done|busy|start|enable|_en\b|pending|count|last|"
@@ -203,7 +208,15 @@ def run_one(row):
     command = ["make", "--no-print-directory", f"test-{row['suite']}",
                f"RTL_DIR={work / 'rtl'}", f"BUILD={work / 'build'}",
                f"TEST_FILTER={row['test']}"]
-    result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+    process = subprocess.Popen(command, cwd=ROOT, stdout=subprocess.DEVNULL,
+                               stderr=subprocess.DEVNULL, start_new_session=True)
+    try:
+        process.wait(timeout=WALL_LIMIT_S)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGTERM)
+        process.wait()
+        return "broken", f"{row['id']}: no verdict within {WALL_LIMIT_S} s, not a kill"
+    result = process
     results = work / "build" / row["suite"] / "results.xml"
     if not results.exists():
         return "broken", f"{row['id']}: no results (build error or crash), not a kill"
