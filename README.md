@@ -94,7 +94,7 @@ The test suites give the figures below.
 
 | Figure | Target | Result |
 |---|---|---|
-| Tests | `make test` | 164 passed, 1 failed (a listed known issue), 27 suites |
+| Tests | `make test` | 167 passed, 1 failed (a listed known issue), 28 suites |
 | March C- cycles, data group | `make test-slice_d1`, `test-slice_d3` | 10,247 at depth 1, 10,251 at depth 3 (10 x 1,024 + L) |
 | March C- cycles, tag group | `make test-slice_d1`, `test-slice_d3` | 20,487 at depth 1, 20,491 at depth 3 (10 x 2,048 + L) |
 | 14N and programmed algorithms | `make test-slice_d1`, `test-slice_d3` | CYCLES equal to ops + L on the data and the tag group |
@@ -151,7 +151,7 @@ Each open point is listed with its reason. Work on them is not yet done.
 | `abort_before_last_op` fails (`make test-review_d3`) | A group prepared but not started when ABORT is taken issues two writes before its abort marker, where the specification allows one. The group's outcome is correctly ABORTED. The test stays in and is listed in `dv/known_failures.txt`. |
 | Formal proof of collection and of the whole slot not decided | The collection proof needs an invariant that ties the forwarding registers to the bank contents; without it k-induction fails from unreachable states and the bounded run times out before one full analysis. `make formal` therefore fails. The March order and the analyzer's soundness are proved. |
 | Thin timing margin, no layout | `bgw_top` meets 1,667 ps by the synthesis estimate with 4 ps to spare after two rounds of restructuring (it missed by 309 ps, then 68 ps). The same netlist timed with ideal clocks and fan-out wires before repair shows -404 ps in collection's decide stage, so the routed figure is not known. `make pnr`, equivalence checks and gate-level simulation are not built. |
-| Simulation speed | The full slice simulates about 500 to 2,000 core cycles a second, so `make test` takes about 20 minutes on 8 cores, above the 10-minute aim. |
+| Simulation speed | The full slice simulates about 500 to 2,000 core cycles a second, so `make test` takes about 22 minutes on 8 cores, and `make ci` about half an hour, above the 10-minute aim. |
 | Coverage not measured | The `coverage` target (line and branch coverage under Verilator) is not built. |
 | Mutant waiver | M26 of `dv/mutants/mutants.tsv` is waived as equivalent by reasoning; it has not been proved with an equivalence tool. |
 | Analyzer cap path never exercised | No map reaches the search cap, so a result with `finished = 0` has never been produced in simulation. An assertion checks that the cap is never hit. |
