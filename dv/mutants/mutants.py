@@ -10,6 +10,9 @@ draw  picks lines with shuf from a fixed random source and adds rows to the
 run   applies each row of the enabled units to a copy of rtl/ and runs the
       row's test on it. A row whose test fails is killed. A build error or a
       missing results file is reported as such and is never a kill.
+relocate  updates the line numbers of rows whose line was moved by an edit.
+          A moved line is found by its exact text where that text occurs
+          once in the file, by run as well.
 """
 
 import argparse
@@ -191,6 +194,32 @@ def draw(args):
     print(f"{len(picked)} rows added, {len(rows)} in the table")
 
 
+def locate(row, lines):
+    """Index of the row's line: at its number, or its one exact match after edits moved it."""
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index].strip() == row["old"]:
+        return index
+    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
+def relocate(args):
+    """Bring the table's line numbers up to date; a row whose line is gone is only reported."""
+    rows = read_table()
+    moved = 0
+    for row in rows:
+        lines = (ROOT / row["file"]).read_text().splitlines()
+        index = locate(row, lines)
+        if index is None:
+            print(f"{row['id']}: line gone ({row['file']}:{row['line']})")
+        elif index + 1 != int(row["line"]):
+            row["line"] = str(index + 1)
+            moved += 1
+    write_table(rows)
+    print(f"{moved} rows moved")
+    return 0
+
+
 def run_one(row):
     """Apply one row to a copy of rtl/ and run its test; returns (verdict, text)."""
     work = ROOT / "build" / "mutants" / row["id"]
@@ -199,8 +228,8 @@ def run_one(row):
     shutil.copytree(ROOT / "rtl", work / "rtl")
     target = work / row["file"]
     lines = target.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    index = locate(row, lines)
+    if index is None:
         return "broken", f"{row['id']}: line gone ({row['file']}:{row['line']})"
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
@@ -254,10 +283,13 @@ def main():
     p_run.add_argument("--units", nargs="+", required=True)
     p_run.add_argument("--only", nargs="*")
     p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    sub.add_parser("relocate")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
         return 0
+    if args.command == "relocate":
+        return relocate(args)
     return run(args)
 
 
