@@ -5,9 +5,11 @@
 # =============================================================================
 """Reads cocotb result files and prints one 'N passed, N failed' line.
 
-Every failed concurrent assertion in the run's sim.log counts as a failure.
-Tests named in dv/known_failures.txt, and assertions named there as
-assert:NAME, are reported but do not fail the run.
+Every error line of the run's sim.log counts as a failure: a failed
+assertion of the project's macros, a failed assertion without an action
+block, and a plain $error or $fatal. Tests named in dv/known_failures.txt,
+and assertions named there as assert:NAME, are reported but do not fail the
+run.
 """
 
 import re
@@ -16,7 +18,9 @@ import xml.etree.ElementTree as ET
 from pathlib import Path
 
 
-# The simulator reports a failed concurrent assertion on a line of its own
+# The simulator reports every error on a line of its own; the project's
+# assertion macros name the assertion in it
+ERROR_LINE = re.compile(r"^(ERROR|FATAL): ")
 ASSERTION = re.compile(r"^ERROR: .*: assertion (\S+) failed")
 
 
@@ -59,10 +63,10 @@ def main():
             problems.append(f"{name}: no test ran")
         log = path.with_name("sim.log")
         for line in log.read_text(errors="replace").splitlines() if log.exists() else []:
-            match = ASSERTION.match(line)
-            if match is None:
+            if ERROR_LINE.match(line) is None:
                 continue
-            if f"assert:{match.group(1)}" in known:
+            match = ASSERTION.match(line)
+            if match is not None and f"assert:{match.group(1)}" in known:
                 known_failed += 1
                 print(f"known failure: {line.strip()}")
             else:
