@@ -25,11 +25,15 @@ foreach param $params {
   lappend rtl_args -parameter $param
 }
 set_design_rules -same_polarity
-set_thread_count 4
+set_thread_count 3
 read_rtl {*}$rtl_args {*}$sources
 link_design $top
 read_sdc $sdc
-synthesize
+if {[info exists ::env(SYNTH_STAGES)]} {
+  synthesize -stages $::env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 
 set report [open $stem.rpt w]
 puts $report "design $top"
