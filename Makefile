@@ -12,6 +12,8 @@ RTL_FILES := $(addprefix $(RTL_DIR)/,$(shell cat $(RTL_F)))
 
 include tools/sim.mk
 include tools/synth.mk
+include tools/eqcheck.mk
+include tools/gate.mk
 include formal/formal.mk
 
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/bgw_lint.vlt
@@ -82,6 +84,33 @@ mutants:
 	else \
 	  echo "mutants: no unit enabled yet"; \
 	fi
+
+# -----------------------------------------------------------------------------
+# Gate level: the synthesized controller on the slice, the data collar alone
+# -----------------------------------------------------------------------------
+GATE_TOP_NETLIST    ?= $(BUILD)/synth/bgw_top.v
+GATE_COLLAR_NETLIST ?= $(BUILD)/synth/bgw_collar_data.v
+GATE_SLICE := $(RTL_DIR)/bgw_pkg.sv $(RTL_DIR)/bgw_collar.sv \
+              $(CURDIR)/dv/tb/fakeram_256x128.sv $(CURDIR)/dv/tb/bgw_sram_model.sv \
+              $(CURDIR)/dv/tb/bgw_fuse_model.sv $(CURDIR)/dv/tb/tb_slice.sv
+
+.PHONY: gate gate-top gate-collar
+
+gate: gate-top gate-collar
+
+gate-top:
+	@test -f $(GATE_TOP_NETLIST) || (echo "no $(GATE_TOP_NETLIST), run make synth-top"; exit 1)
+	$(call sim_gate,$(BUILD)/gate_top,tb_slice,test_gate, \
+	  $(GATE_SLICE) $(abspath $(GATE_TOP_NETLIST)) -GDepth=3,$(SEED),)
+	@$(PYTHON) dv/check_results.py $(BUILD)/gate_top/results.xml
+
+# Parameters as the data collar's synthesis
+gate-collar:
+	@test -f $(GATE_COLLAR_NETLIST) || (echo "no $(GATE_COLLAR_NETLIST), run make synth-collar"; exit 1)
+	$(call sim_gate,$(BUILD)/gate_collar,tb_collar_unit,unit.test_collar_unit, \
+	  $(RTL_DIR)/bgw_pkg.sv $(abspath $(GATE_COLLAR_NETLIST)) $(CURDIR)/dv/tb/tb_collar_unit.sv \
+	  -DBGW_GATE -GGroup=0 -GDepth=3 -GReadLat=1 -GReadLatMax=2,$(SEED),)
+	@$(PYTHON) dv/check_results.py $(BUILD)/gate_collar/results.xml
 
 clean:
 	rm -rf $(BUILD)

@@ -47,14 +47,20 @@ module tb_collar_unit
   assign cfg_read_lat_o     = 4'(ReadLat);
   assign cfg_read_lat_max_o = 4'(ReadLatMax);
 
-  bgw_collar #(
+  // A synthesized netlist has its parameters built in, so the harness's
+  // parameters must match those of its synthesis
+  bgw_collar
+`ifndef BGW_GATE
+  #(
       .Group     (Group),
       .Words     (Words),
       .Bits      (Bits),
       .Depth     (Depth),
       .ReadLat   (ReadLat),
       .ReadLatMax(ReadLatMax)
-  ) u_collar (
+  )
+`endif
+  u_collar (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .test_req_i  (test_req_i),
