@@ -65,7 +65,7 @@ define eq_ref
 endef
 
 # Job file and proof; only exit 0 passes
-# $(call eq_prove,run folder,unit,netlist file in in/,hint list)
+# $(call eq_prove,run folder,unit,netlist file in in/,hint list,ignored cells)
 define eq_prove
 	@rm -f $(EQ_DIR)/$(1)/verdict $(EQ_DIR)/$(1)/rc
 	sed -e "s|@NETLIST@|$(3)|" -e "s|@TOP@|$(call eq_top,$(2))|" \
@@ -73,6 +73,7 @@ define eq_prove
 	  -e "s|@HINTS@|$(4)|" -e "s|@GOLDEN_X@|$(or $($(2)_golden_x),free)|" -e "s|@BUDGET@|$(EQ_BUDGET)|" -e "s|@THREADS@|$(EQ_THREADS)|" \
 	  tools/eqcheck_job.yaml > $(EQ_DIR)/$(1)/job.yaml
 	$(if $(findstring $(comma),$(call eq_clocks,$(2))),echo "control_rule: off" >> $(EQ_DIR)/$(1)/job.yaml)
+	$(if $(strip $(5)),echo "ignored_cells: [$(5)]" >> $(EQ_DIR)/$(1)/job.yaml)
 	cd $(EQ_DIR)/$(1) && eqcheck --config job.yaml > eqcheck.out 2>&1; echo $$? > rc
 	@grep -h "Verdict" $(EQ_DIR)/$(1)/eqcheck.out | sed 's/^.*Verdict/$(1): Verdict/' | tee $(EQ_DIR)/$(1)/verdict
 	@test "$$(cat $(EQ_DIR)/$(1)/rc)" = 0
@@ -98,6 +99,10 @@ $(addprefix eqcheck-,$(EQ_UNITS)): eqcheck-%:
 	$(call eq_ref,$*)
 	$(call eq_prove,$*,$*,netlist.v,'in/stages')
 
+# Tap, filler and decap cells have no function and no Liberty model
+EQ_PHYSICAL = $(shell grep -ohE '^\s*(TAPCELL|FILLER|DECAP)[A-Za-z0-9_]*' $(NETLIST) 2>/dev/null \
+                | sort -u | sed "s/^ *//;s/.*/'&'/" | paste -sd, | sed 's/,/, /g')
+
 # A routed netlist against the RTL of its unit, guided by the stages of a
 # synthesis from the same text and settings
 # make eqcheck-routed UNIT=bgw_march NETLIST=path/6_final.v
@@ -109,4 +114,4 @@ eqcheck-routed:
 	cp -r $(EQ_DIR)/$(UNIT)/in/ref.v $(EQ_DIR)/$(UNIT)/in/ref.v.boxes $(EQ_DIR)/$(UNIT)/in/stages \
 	  $(EQ_DIR)/$(UNIT)_routed/in/
 	cp $(NETLIST) $(EQ_DIR)/$(UNIT)_routed/in/routed.v
-	$(call eq_prove,$(UNIT)_routed,$(UNIT),routed.v,'in/stages')
+	$(call eq_prove,$(UNIT)_routed,$(UNIT),routed.v,'in/stages',$(EQ_PHYSICAL))
