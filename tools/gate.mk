@@ -26,3 +26,16 @@ define sim_gate
 	    -I$(RTL_DIR) $(GATE_CELLS) $(4) > sim.log 2>&1; echo $$? > sim.rc
 	@tail -1 $(1)/sim.log
 endef
+
+# A harness without cocotb, which runs far faster at gate level because the
+# simulator's VPI is not loaded
+# $(call sim_gate_plain,build dir,toplevel,source arguments)
+define sim_gate_plain
+	@mkdir -p $(1)
+	@echo "sim: $(2) gate level in $(1)"
+	-@cd $(1) && /usr/bin/time -f "wall %e s, peak %M kB" \
+	  poppy sim --top $(2) --timescale-override 1ns/1ps \
+	    --threads $(GATE_THREADS) -nospecify -notimingchecks \
+	    -I$(RTL_DIR) $(GATE_CELLS) $(3) > sim.log 2>&1; echo $$? > sim.rc
+	@tail -1 $(1)/sim.log
+endef
