@@ -94,15 +94,26 @@ GATE_SLICE := $(RTL_DIR)/bgw_pkg.sv $(RTL_DIR)/bgw_collar.sv \
               $(CURDIR)/dv/tb/fakeram_256x128.sv $(CURDIR)/dv/tb/bgw_sram_model.sv \
               $(CURDIR)/dv/tb/bgw_fuse_model.sv $(CURDIR)/dv/tb/tb_slice.sv
 
-.PHONY: gate gate-top gate-collar
+.PHONY: gate gate-top gate-march gate-collar
 
-gate: gate-top gate-collar
+gate: gate-top gate-march gate-collar
 
 gate-top:
 	@test -f $(GATE_TOP_NETLIST) || (echo "no $(GATE_TOP_NETLIST), run make synth-top"; exit 1)
 	$(call sim_gate,$(BUILD)/gate_top,tb_slice,test_gate, \
 	  $(GATE_SLICE) $(abspath $(GATE_TOP_NETLIST)) -GDepth=3,$(SEED),)
 	@$(PYTHON) dv/check_results.py $(BUILD)/gate_top/results.xml
+
+# March C- with soft repair and retest, checked against the model after the run
+gate-march:
+	@test -f $(GATE_TOP_NETLIST) || (echo "no $(GATE_TOP_NETLIST), run make synth-top"; exit 1)
+	@mkdir -p $(BUILD)/gate_march
+	@rm -f $(BUILD)/gate_march/gate.log $(BUILD)/gate_march/results.xml
+	$(PYTHON) dv/tests/gate_march.py script $(BUILD)/gate_march/gate.script
+	$(call sim_gate_plain,$(BUILD)/gate_march,tb_gate, \
+	  $(GATE_SLICE) $(CURDIR)/dv/tb/tb_gate.sv $(abspath $(GATE_TOP_NETLIST)) -GDepth=3)
+	$(PYTHON) dv/tests/gate_march.py check $(BUILD)/gate_march
+	@$(PYTHON) dv/check_results.py $(BUILD)/gate_march/results.xml
 
 # Parameters as the data collar's synthesis
 gate-collar:
