@@ -90,6 +90,7 @@ mutants:
 # -----------------------------------------------------------------------------
 GATE_TOP_NETLIST    ?= $(BUILD)/synth/bgw_top.v
 GATE_COLLAR_NETLIST ?= $(BUILD)/synth/bgw_collar_data.v
+GATE_COLLAR_PARAMS  ?= -GGroup=0 -GDepth=3 -GReadLat=1 -GReadLatMax=2
 GATE_SLICE := $(RTL_DIR)/bgw_pkg.sv $(RTL_DIR)/bgw_collar.sv \
               $(CURDIR)/dv/tb/fakeram_256x128.sv $(CURDIR)/dv/tb/bgw_sram_model.sv \
               $(CURDIR)/dv/tb/bgw_fuse_model.sv $(CURDIR)/dv/tb/tb_slice.sv
@@ -115,12 +116,12 @@ gate-march:
 	$(PYTHON) dv/tests/gate_march.py check $(BUILD)/gate_march
 	@$(PYTHON) dv/check_results.py $(BUILD)/gate_march/results.xml
 
-# Parameters as the data collar's synthesis
+# The harness's parameters must be those of the netlist's synthesis
 gate-collar:
 	@test -f $(GATE_COLLAR_NETLIST) || (echo "no $(GATE_COLLAR_NETLIST), run make synth-collar"; exit 1)
 	$(call sim_gate,$(BUILD)/gate_collar,tb_collar_unit,unit.test_collar_unit, \
 	  $(RTL_DIR)/bgw_pkg.sv $(abspath $(GATE_COLLAR_NETLIST)) $(CURDIR)/dv/tb/tb_collar_unit.sv \
-	  -DBGW_GATE -GGroup=0 -GDepth=3 -GReadLat=1 -GReadLatMax=2,$(SEED),)
+	  -DBGW_GATE $(GATE_COLLAR_PARAMS),$(SEED),)
 	@$(PYTHON) dv/check_results.py $(BUILD)/gate_collar/results.xml
 
 clean:
