@@ -103,15 +103,16 @@ $(addprefix eqcheck-,$(EQ_UNITS)): eqcheck-%:
 EQ_PHYSICAL = $(shell grep -ohE '^\s*(TAPCELL|FILLER|DECAP)[A-Za-z0-9_]*' $(NETLIST) 2>/dev/null \
                 | sort -u | sed "s/^ *//;s/.*/'&'/" | paste -sd, | sed 's/,/, /g')
 
-# A routed netlist against the RTL of its unit, guided by the stages of a
-# synthesis from the same text and settings
-# make eqcheck-routed UNIT=bgw_march NETLIST=path/6_final.v
+# A routed netlist against the RTL of its unit. The stages of the synthesis
+# that fed the layout guide the proof best, so STAGES may name them; else the
+# stages of this include's own synthesis of the unit are taken.
+# make eqcheck-routed UNIT=bgw_march NETLIST=path/6_final.v [STAGES=folder]
 eqcheck-routed:
 	@test -n "$(UNIT)" -a -f "$(NETLIST)" || (echo "give UNIT and NETLIST"; exit 1)
-	@test -d $(EQ_DIR)/$(UNIT)/in/stages || $(MAKE) --no-print-directory eqcheck-$(UNIT)
+	@test -f $(EQ_DIR)/$(UNIT)/in/ref.v || $(MAKE) --no-print-directory eqcheck-$(UNIT)
 	@mkdir -p $(EQ_DIR)/$(UNIT)_routed/in
 	rm -rf $(EQ_DIR)/$(UNIT)_routed/in/*
-	cp -r $(EQ_DIR)/$(UNIT)/in/ref.v $(EQ_DIR)/$(UNIT)/in/ref.v.boxes $(EQ_DIR)/$(UNIT)/in/stages \
-	  $(EQ_DIR)/$(UNIT)_routed/in/
+	cp $(EQ_DIR)/$(UNIT)/in/ref.v $(EQ_DIR)/$(UNIT)/in/ref.v.boxes $(EQ_DIR)/$(UNIT)_routed/in/
+	cp -r $(or $(STAGES),$(EQ_DIR)/$(UNIT)/in/stages) $(EQ_DIR)/$(UNIT)_routed/in/stages
 	cp $(NETLIST) $(EQ_DIR)/$(UNIT)_routed/in/routed.v
 	$(call eq_prove,$(UNIT)_routed,$(UNIT),routed.v,'in/stages',$(EQ_PHYSICAL))
