@@ -15,7 +15,7 @@ EQ_LIBS     = $(subst $(space),$(comma)$(space),$(foreach lib,$(SYNTH_LIBS),'$(l
 # -----------------------------------------------------------------------------
 # name | top | sdc | file list | clocks | parameters
 EQ_UNITS := bgw_regs bgw_march bgw_collect bgw_analyze bgw_repair bgw_tap \
-            bgw_collar_data bgw_collar_tag
+            bgw_collar_data bgw_collar_tag bgw_top_boxed
 
 bgw_regs_eq        := bgw_regs    syn/bgw_top.sdc    rtl/bgw.f        clk_i
 bgw_march_eq       := bgw_march   syn/bgw_top.sdc    rtl/bgw.f        clk_i
@@ -27,6 +27,12 @@ bgw_collar_data_eq := bgw_collar  syn/bgw_collar.sdc rtl/bgw_collar.f clk_i \
                       Depth=3 ReadLat=1 ReadLatMax=2
 bgw_collar_tag_eq  := bgw_collar  syn/bgw_collar.sdc rtl/bgw_collar.f clk_i \
                       Words=2048 Bits=72 Depth=3 ReadLat=2 ReadLatMax=2
+bgw_top_boxed_eq   := bgw_top     syn/bgw_top.sdc    rtl/bgw.f        clk_i,tck_i
+
+# The whole top is too large for one proof, so its wiring and reset
+# synchronizers are proved with the eight collection and analysis units as
+# black boxes, which their own proofs cover
+bgw_top_boxed_boxes := bgw_collect bgw_analyze
 
 eq_top    = $(word 1,$($(1)_eq))
 eq_sdc    = $(word 2,$($(1)_eq))
@@ -46,6 +52,7 @@ define eq_synth
 	@mkdir -p $(EQ_DIR)/$(1)/in
 	@rm -rf $(EQ_DIR)/$(1)/in/stages
 	SYNTH_STAGES=$(EQ_DIR)/$(1)/in/stages SYNTH_LIBS="$(SYNTH_LIBS)" \
+	  $(if $($(1)_boxes),SYNTH_BLACKBOX="$($(1)_boxes)") \
 	  gatesyn tools/synth.tcl $(call eq_top,$(1)) $(call eq_sdc,$(1)) $(call eq_list,$(1)) \
 	  $(EQ_DIR)/$(1)/in/netlist rtl $(call eq_params,$(1)) \
 	  > $(EQ_DIR)/$(1)/synth.log 2>&1 || (tail -20 $(EQ_DIR)/$(1)/synth.log; exit 1)
@@ -57,6 +64,7 @@ endef
 define eq_ref
 	@mkdir -p $(EQ_DIR)/$(1)/in
 	gatesyn ref --top $(call eq_top,$(1)) --lib $(lastword $(SYNTH_LIBS)) \
+	  $(addprefix --blackbox ,$($(1)_boxes)) \
 	  -I rtl -D BGW_RAM_MACRO=1 $(addprefix -G,$(call eq_params,$(1))) -F $(call eq_list,$(1)) \
 	  -o $(EQ_DIR)/$(1)/in/ref.v --findings $(EQ_DIR)/$(1)/ref.findings \
 	  > $(EQ_DIR)/$(1)/ref.log 2>&1 || (tail -20 $(EQ_DIR)/$(1)/ref.log; exit 1)

@@ -24,6 +24,11 @@ set rtl_args [list -top $top -include $include_dir -define BGW_RAM_MACRO=1]
 foreach param $params {
   lappend rtl_args -parameter $param
 }
+if {[info exists ::env(SYNTH_BLACKBOX)]} {
+  foreach module $::env(SYNTH_BLACKBOX) {
+    lappend rtl_args -blackbox $module
+  }
+}
 set_design_rules -same_polarity
 set_thread_count 3
 read_rtl {*}$rtl_args {*}$sources
