@@ -44,7 +44,7 @@ eq_params = $(wordlist 5,99,$($(1)_eq))
 # Steps
 # -----------------------------------------------------------------------------
 # The checker refuses inputs in its working folder and paths through links,
-# so every input is copied into in/ below the run folder.
+# so every input is written or copied into in/ below the run folder.
 
 # Synthesis with the stages that guide the proof
 # $(call eq_synth,name)
