@@ -3,13 +3,7 @@
 # gate_march.py
 # March C- repair run on the script-driven harness
 # =============================================================================
-"""Script and check of the long gate-level run on ``tb_gate``.
-
-``gate_march.py script FILE`` writes the harness script, and
-``gate_march.py check DIR`` reads the harness log and the slice monitor log
-of a finished run, compares them with the reference model and writes
-``results.xml``.
-"""
+"""Script and check of the long gate-level run on ``tb_gate``."""
 
 import sys
 from itertools import combinations
