@@ -12,7 +12,7 @@ RTL_FILES := $(addprefix $(RTL_DIR)/,$(shell cat $(RTL_F)))
 
 include tools/sim.mk
 include tools/synth.mk
-include tools/eqcheck.mk
+include tools/equiv.mk
 include tools/gate.mk
 include formal/formal.mk
 
