@@ -90,19 +90,19 @@ endef
 # -----------------------------------------------------------------------------
 # Targets
 # -----------------------------------------------------------------------------
-.PHONY: eqcheck $(addprefix eqcheck-,$(EQ_UNITS)) eqcheck-routed
+.PHONY: equiv $(addprefix equiv-,$(EQ_UNITS)) equiv-routed
 
 # Synthesized netlists, one unit at a time
-eqcheck:
+equiv:
 	@rm -f $(EQ_DIR)/summary
 	-@for unit in $(EQ_UNITS); do \
-	  $(MAKE) --no-print-directory eqcheck-$$unit; \
+	  $(MAKE) --no-print-directory equiv-$$unit; \
 	  echo "$$unit $$(cat $(EQ_DIR)/$$unit/rc 2>/dev/null || echo none)" >> $(EQ_DIR)/summary; \
 	done
 	@cat $(EQ_DIR)/summary
 	@! grep -vE " 0$$" $(EQ_DIR)/summary > /dev/null
 
-$(addprefix eqcheck-,$(EQ_UNITS)): eqcheck-%:
+$(addprefix equiv-,$(EQ_UNITS)): equiv-%:
 	$(call eq_synth,$*)
 	$(call eq_ref,$*)
 	$(call eq_prove,$*,$*,netlist.v,'in/stages')
@@ -114,10 +114,10 @@ EQ_PHYSICAL = $(shell grep -ohE '^\s*(TAPCELL|FILLER|DECAP)[A-Za-z0-9_]*' $(NETL
 # A routed netlist against the RTL of its unit. The stages of the synthesis
 # that fed the layout guide the proof best, so STAGES may name them; else the
 # stages of this include's own synthesis of the unit are taken.
-# make eqcheck-routed UNIT=bgw_march NETLIST=path/6_final.v [STAGES=folder]
-eqcheck-routed:
+# make equiv-routed UNIT=bgw_march NETLIST=path/6_final.v [STAGES=folder]
+equiv-routed:
 	@test -n "$(UNIT)" -a -f "$(NETLIST)" || (echo "give UNIT and NETLIST"; exit 1)
-	@test -f $(EQ_DIR)/$(UNIT)/in/ref.v || $(MAKE) --no-print-directory eqcheck-$(UNIT)
+	@test -f $(EQ_DIR)/$(UNIT)/in/ref.v || $(MAKE) --no-print-directory equiv-$(UNIT)
 	@mkdir -p $(EQ_DIR)/$(UNIT)_routed/in
 	rm -rf $(EQ_DIR)/$(UNIT)_routed/in/*
 	cp $(EQ_DIR)/$(UNIT)/in/ref.v $(EQ_DIR)/$(UNIT)/in/ref.v.boxes $(EQ_DIR)/$(UNIT)_routed/in/
