@@ -1,0 +1,70 @@
+# =============================================================================
+# tools/pnr.mk
+# Synthesis and layout of each unit
+# =============================================================================
+
+PNR_DIR      := $(abspath $(BUILD))/pnr
+PNR_CORES    ?= 3
+PNR_ROUTER   := $(shell command -v laypnr)
+PNR_LIB_DIR  := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+PNR_LIBS     := $(addprefix $(PNR_LIB_DIR)/, \
+                  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+                  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                  fakeram_256x128.lib)
+
+# The platform's own list of cells that the layout must not use
+PNR_DONT_USE := '*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*'
+
+# Units: top, file list and parameters
+PNR_UNITS := march tap regs repair collar_data collar_tag collect analyze
+
+pnr_top_march        := bgw_march
+pnr_top_tap          := bgw_tap
+pnr_top_regs         := bgw_regs
+pnr_top_repair       := bgw_repair
+pnr_top_collect      := bgw_collect
+pnr_top_analyze      := bgw_analyze
+pnr_top_collar_data  := bgw_collar
+pnr_top_collar_tag   := bgw_collar
+pnr_params_collar_data := Depth=3 ReadLat=1 ReadLatMax=2
+pnr_params_collar_tag  := Words=2048 Bits=72 Depth=3 ReadLat=2 ReadLatMax=2
+
+pnr_list = $(if $(filter bgw_collar,$(pnr_top_$(1))),rtl/bgw_collar.f,rtl/bgw.f)
+
+# $(call pnr_synth,unit): netlist for the layout, from the layout's constraints
+define pnr_synth
+	@mkdir -p $(PNR_DIR)/$(1)
+	gatesyn --top $(pnr_top_$(1)) $(addprefix --lib ,$(PNR_LIBS)) --sdc pnr/bgw.sdc \
+	  --same-polarity $(addprefix --dont-use ,$(PNR_DONT_USE)) --threads $(PNR_CORES) \
+	  -I rtl -D BGW_RAM_MACRO=1 $(addprefix -G,$(pnr_params_$(1))) \
+	  -o $(PNR_DIR)/$(1)/synth.v -F $(call pnr_list,$(1)) \
+	  > $(PNR_DIR)/$(1)/synth.log 2>&1 || (tail -20 $(PNR_DIR)/$(1)/synth.log; exit 1)
+	@grep -E "FLOW-040" $(PNR_DIR)/$(1)/synth.log
+endef
+
+# $(call pnr_flow,unit): the stock flow on the router, timed in seconds
+define pnr_flow
+	rm -rf $(foreach d,results logs reports objects,$(PNR_DIR)/$(d)/asap7/$(1))
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/pnr/config.mk WORK_HOME=$(PNR_DIR) \
+	  BGW_PNR_DIR=$(CURDIR)/pnr BGW_UNIT=$(pnr_top_$(1)) BGW_VARIANT=$(1) \
+	  BGW_NETLIST=$(PNR_DIR)/$(1)/synth.v \
+	  OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(PNR_CORES) \
+	  POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_align.tcl \
+	  > $(PNR_DIR)/$(1)/flow.log 2>&1; rc=$$?; \
+	echo $$(( $$(date +%s) - start )) > $(PNR_DIR)/$(1)/runtime_s; \
+	tail -5 $(PNR_DIR)/$(1)/flow.log; exit $$rc
+endef
+
+define pnr_unit
+.PHONY: pnr-$(1)
+pnr-$(1):
+	$$(call pnr_synth,$(1))
+	$$(call pnr_flow,$(1))
+endef
+
+$(foreach u,$(PNR_UNITS),$(eval $(call pnr_unit,$(u))))
