@@ -14,12 +14,13 @@ include tools/sim.mk
 include tools/synth.mk
 include tools/equiv.mk
 include tools/gate.mk
+include tools/pnr.mk
 include formal/formal.mk
 
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/bgw_lint.vlt
 SLANG_LINT     := slang -Irtl --error-limit=50
 
-.PHONY: all ci lint test elab mutants clean
+.PHONY: all ci lint test elab mutants pnr clean
 
 all: lint test elab
 
@@ -123,6 +124,15 @@ gate-collar:
 	  $(RTL_DIR)/bgw_pkg.sv $(abspath $(GATE_COLLAR_NETLIST)) $(CURDIR)/dv/tb/tb_collar_unit.sv \
 	  -DBGW_GATE $(GATE_COLLAR_PARAMS),$(SEED),)
 	@$(PYTHON) dv/check_results.py $(BUILD)/gate_collar/results.xml
+
+# -----------------------------------------------------------------------------
+# Layout of every unit, one at a time, and the result table (outside CI)
+# -----------------------------------------------------------------------------
+pnr:
+	@for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || echo "pnr-$$unit failed"; \
+	done
+	$(PYTHON) pnr/table.py $(PNR_DIR) $(PNR_UNITS)
 
 clean:
 	rm -rf $(BUILD)
