@@ -45,10 +45,13 @@ set_clock_groups -asynchronous \
 # A link between two units crosses the boundary at a time after the clock edge.
 # The driver must have its output there by then, and the receiver gets the rest
 # of the cycle.
-# Clock to Q at the slow corner and the wire between units
-set launch      200
+# Clock to Q of a reset register at the slow corner (120), the port buffers,
+# the wire between units and the skew to the earliest register of the tree
+set launch      300
 # Clock to Q at the fast corner
 set early       15
+# Spread of the largest unit's clock tree, earliest to latest register
+set tree_spread 100
 # Repeated wire between the controller and the farthest collar
 set slice_wire  400
 
@@ -65,9 +68,12 @@ proc link_inputs {ports boundary} {
   set_input_delay -clock core_virtual -min $::early $ports
 }
 
+# Hold across a link is met on the receiving side, whose input check already
+# counts its own tree from the earliest register to the latest. The driver's
+# check leaves that spread out, so it is not counted twice.
 proc link_outputs {ports boundary} {
   set_output_delay -clock core_virtual -max [expr {$::core_period - $boundary}] $ports
-  set_output_delay -clock core_virtual -min [expr {-$::early} ] $ports
+  set_output_delay -clock core_virtual -min [expr {$::tree_spread - $::early}] $ports
 }
 
 proc block_ports {inputs outputs max min {clock core_virtual}} {
@@ -89,6 +95,13 @@ set across_slice  [expr {$launch + $slice_wire}]
 set abort_link    800
 set busy_link     800
 set ready_link    500
+
+# A marker on fail_i clears idle_free_o in the same cycle, and spares_valid_o
+# of the repair unit follows every slot's idle_free_o, so these two links come
+# after the link from the collars, late in the cycle
+set free_link     850
+set spares_link   1000
+
 set bank_link     800
 set child_link    920
 
@@ -106,10 +119,11 @@ switch -- $design {
                             boot_en_i}] \
                 [get_ports {prdata_o* pready_o pslverr_o irq_o bisr_done_o bisr_pass_o}] \
                 $block_max $block_min
-    link_inputs  [get_ports {tap_req_i* start_ready_i test_req_i* idle_free_i* eos_i*
+    link_inputs  [get_ports {tap_req_i* start_ready_i test_req_i* eos_i*
                              eos_abort_i* rep_done_i rep_status_i* image_valid_i win_ack_i
                              win_rdata_i*}] $registered
     link_inputs  [get_ports fail_i*] $across_slice
+    link_inputs  [get_ports idle_free_i*] $free_link
     link_inputs  [get_ports march_busy_i] $busy_link
     link_inputs  [get_ports rep_cmd_ready_i] $ready_link
     link_outputs [get_ports {tap_rsp_o* tap_status_o* prog_o* last_elem_o* bg_mask_o*
@@ -130,8 +144,9 @@ switch -- $design {
   bgw_collect {
     link_inputs  [get_ports fail_i*] $across_slice
     link_inputs  [get_ports {spares_i* bank_release_i}] $registered
-    link_inputs  [get_ports spares_valid_i] $ready_link
-    link_outputs [get_ports {idle_free_o eos_o eos_abort_o bank_valid_o}] $registered
+    link_inputs  [get_ports spares_valid_i] $spares_link
+    link_outputs [get_ports {eos_o eos_abort_o bank_valid_o}] $registered
+    link_outputs [get_ports idle_free_o] $free_link
     link_outputs [get_ports {bank_hdr_o* bank_parent_o*}] $bank_link
     link_outputs [get_ports bank_child_o*] $child_link
   }
@@ -148,12 +163,14 @@ switch -- $design {
                 [get_ports {rep_sdi_o rep_shift_o* rep_update_o* fuse_rd_req_o fuse_rd_addr_o*
                             fuse_pg_req_o fuse_pg_addr_o* fuse_pg_data_o*}] \
                 $block_max $block_min
-    link_inputs  [get_ports {cmd_valid_i cmd_i* cmd_group_i* cmd_apply_i spares_ready_i*
+    link_inputs  [get_ports {cmd_valid_i cmd_i* cmd_group_i* cmd_apply_i
                              result_valid_i* result_i* win_req_i win_macro_i* win_word_i*}] \
                  $registered
     link_outputs [get_ports {done_o status_o* image_valid_o spares_o* result_ready_o*
                              win_ack_o win_rdata_o*}] $registered
-    link_outputs [get_ports {cmd_ready_o spares_valid_o*}] $ready_link
+    link_inputs  [get_ports spares_ready_i*] $free_link
+    link_outputs [get_ports cmd_ready_o] $ready_link
+    link_outputs [get_ports spares_valid_o*] $spares_link
   }
 
   bgw_tap {

@@ -29,6 +29,8 @@ export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeram_256x128.lef
 export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib
 export MACRO_PLACE_HALO    = 2 2
 export GDS_ALLOW_EMPTY     = fake.*
+export CORE_UTILIZATION    = 35
+export CORE_ASPECT_RATIO   = 2
 endif
 
 # Per-corner timing and routing figures for the result table
