@@ -100,7 +100,7 @@ set ready_link    500
 # of the repair unit follows every slot's idle_free_o, so these two links come
 # after the link from the collars, late in the cycle
 set free_link     850
-set spares_link   1000
+set spares_link   1100
 
 set bank_link     800
 set child_link    920
