@@ -45,9 +45,14 @@ define pnr_synth
 	@grep -E "FLOW-040" $(PNR_DIR)/$(1)/synth.log
 endef
 
+# $(call pnr_clean,unit): an earlier run's reports must not stand for this one
+define pnr_clean
+	rm -rf $(foreach d,results logs reports objects,$(PNR_DIR)/$(d)/asap7/$(1)) \
+	  $(PNR_DIR)/$(1)/runtime_s
+endef
+
 # $(call pnr_flow,unit): the stock flow on the router, timed in seconds
 define pnr_flow
-	rm -rf $(foreach d,results logs reports objects,$(PNR_DIR)/$(d)/asap7/$(1))
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/pnr/config.mk WORK_HOME=$(PNR_DIR) \
@@ -63,6 +68,7 @@ endef
 define pnr_unit
 .PHONY: pnr-$(1)
 pnr-$(1):
+	$$(call pnr_clean,$(1))
 	$$(call pnr_synth,$(1))
 	$$(call pnr_flow,$(1))
 endef
