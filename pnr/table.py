@@ -24,6 +24,7 @@ def read_unit(pnr_dir, unit):
     reports = pnr_dir / "reports" / "asap7" / unit / "base"
     figures_file = reports / "bgw_figures.txt"
     drc_file = reports / "5_route_drc.rpt"
+    route_log = pnr_dir / "logs" / "asap7" / unit / "base" / "5_2_route.log"
     runtime_file = pnr_dir / unit / "runtime_s"
     row = {"unit": unit}
     faults = []
@@ -51,11 +52,16 @@ def read_unit(pnr_dir, unit):
     if row.get("unrouted", "0") != "0":
         faults.append(f"{unit}: {row['unrouted']} unrouted nets")
 
-    # Router DRC violations
-    if not drc_file.is_file():
-        faults.append(f"{unit}: no {drc_file.name}")
+    # Router DRC violations, by its report and by the last count in its log
+    if not drc_file.is_file() or not route_log.is_file():
+        faults.append(f"{unit}: no {drc_file.name} or {route_log.name}")
     else:
         count = len(re.findall(r"^\s*violation type:", drc_file.read_text(), re.M))
+        logged = re.findall(r"Number of violations = (\d+)", route_log.read_text())
+        if not logged:
+            faults.append(f"{unit}: no violation count in {route_log.name}")
+        else:
+            count = max(count, int(logged[-1]))
         row["DRC"] = str(count)
         if count:
             faults.append(f"{unit}: {count} router DRC violations")
