@@ -34,13 +34,15 @@ pnr_params_collar_tag  := Words=2048 Bits=72 Depth=3 ReadLat=2 ReadLatMax=2
 
 pnr_list = $(if $(filter bgw_collar,$(pnr_top_$(1))),rtl/bgw_collar.f,rtl/bgw.f)
 
-# $(call pnr_synth,unit): netlist for the layout, from the layout's constraints
+# $(call pnr_synth,unit): netlist for the layout, from the layout's constraints.
+# The stages leave the netlist as it is and serve the equivalence checker as
+# hints for the routed netlist.
 define pnr_synth
 	@mkdir -p $(PNR_DIR)/$(1)
 	gatesyn --top $(pnr_top_$(1)) $(addprefix --lib ,$(PNR_LIBS)) --sdc pnr/bgw.sdc \
 	  --same-polarity $(addprefix --dont-use ,$(PNR_DONT_USE)) --threads $(PNR_CORES) \
 	  -I rtl -D BGW_RAM_MACRO=1 $(addprefix -G,$(pnr_params_$(1))) \
-	  -o $(PNR_DIR)/$(1)/synth.v -F $(call pnr_list,$(1)) \
+	  --stages $(PNR_DIR)/$(1)/stages -o $(PNR_DIR)/$(1)/synth.v -F $(call pnr_list,$(1)) \
 	  > $(PNR_DIR)/$(1)/synth.log 2>&1 || (tail -20 $(PNR_DIR)/$(1)/synth.log; exit 1)
 	@grep -E "FLOW-040" $(PNR_DIR)/$(1)/synth.log
 endef
@@ -48,7 +50,7 @@ endef
 # $(call pnr_clean,unit): an earlier run's reports must not stand for this one
 define pnr_clean
 	rm -rf $(foreach d,results logs reports objects,$(PNR_DIR)/$(d)/asap7/$(1)) \
-	  $(PNR_DIR)/$(1)/runtime_s
+	  $(PNR_DIR)/$(1)/runtime_s $(PNR_DIR)/$(1)/stages
 endef
 
 # $(call pnr_flow,unit): the stock flow on the router, timed in seconds
