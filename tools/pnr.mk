@@ -30,7 +30,7 @@ pnr_top_analyze      := bgw_analyze
 pnr_top_collar_data  := bgw_collar
 pnr_top_collar_tag   := bgw_collar
 pnr_params_collar_data := Depth=3 ReadLat=1 ReadLatMax=2
-pnr_params_collar_tag  := Words=2048 Bits=72 Depth=3 ReadLat=2 ReadLatMax=2
+pnr_params_collar_tag  := Group=16 Words=2048 Bits=72 Depth=3 ReadLat=2 ReadLatMax=2
 
 pnr_list = $(if $(filter bgw_collar,$(pnr_top_$(1))),rtl/bgw_collar.f,rtl/bgw.f)
 

@@ -40,4 +40,4 @@ synth-collar:
 	$(call synth_run,bgw_collar_data,bgw_collar,syn/bgw_collar.sdc,rtl/bgw_collar.f, \
 	  Depth=3 ReadLat=1 ReadLatMax=2)
 	$(call synth_run,bgw_collar_tag,bgw_collar,syn/bgw_collar.sdc,rtl/bgw_collar.f, \
-	  Words=2048 Bits=72 Depth=3 ReadLat=2 ReadLatMax=2)
+	  Group=16 Words=2048 Bits=72 Depth=3 ReadLat=2 ReadLatMax=2)
