@@ -26,7 +26,7 @@ bgw_tap_eq         := bgw_tap     syn/bgw_top.sdc    rtl/bgw.f        clk_i,tck_
 bgw_collar_data_eq := bgw_collar  syn/bgw_collar.sdc rtl/bgw_collar.f clk_i \
                       Depth=3 ReadLat=1 ReadLatMax=2
 bgw_collar_tag_eq  := bgw_collar  syn/bgw_collar.sdc rtl/bgw_collar.f clk_i \
-                      Words=2048 Bits=72 Depth=3 ReadLat=2 ReadLatMax=2
+                      Group=16 Words=2048 Bits=72 Depth=3 ReadLat=2 ReadLatMax=2
 bgw_top_boxed_eq   := bgw_top     syn/bgw_top.sdc    rtl/bgw.f        clk_i,tck_i
 
 # The whole top is too large for one proof, so its wiring and reset

@@ -50,7 +50,7 @@ endef
 # $(call pnr_clean,unit): an earlier run's reports must not stand for this one
 define pnr_clean
 	rm -rf $(foreach d,results logs reports objects,$(PNR_DIR)/$(d)/asap7/$(1)) \
-	  $(PNR_DIR)/$(1)/runtime_s $(PNR_DIR)/$(1)/stages
+	  $(PNR_DIR)/$(1)/runtime_s $(PNR_DIR)/$(1)/equiv_rc $(PNR_DIR)/$(1)/stages
 endef
 
 # $(call pnr_flow,unit): the stock flow on the router, timed in seconds
@@ -67,12 +67,23 @@ define pnr_flow
 	tail -5 $(PNR_DIR)/$(1)/flow.log; exit $$rc
 endef
 
+# $(call pnr_equiv,unit): the routed netlist against the RTL, with the stages
+# of the layout's own synthesis as hints; the table reads the exit code
+pnr_equiv_unit = $(if $(filter bgw_collar,$(pnr_top_$(1))),bgw_$(1),$(pnr_top_$(1)))
+
+define pnr_equiv
+	-$(MAKE) --no-print-directory equiv-routed UNIT=$(call pnr_equiv_unit,$(1)) \
+	  NETLIST=$(PNR_DIR)/results/asap7/$(1)/base/6_final.v STAGES=$(PNR_DIR)/$(1)/stages; \
+	  echo $$? > $(PNR_DIR)/$(1)/equiv_rc
+endef
+
 define pnr_unit
 .PHONY: pnr-$(1)
 pnr-$(1):
 	$$(call pnr_clean,$(1))
 	$$(call pnr_synth,$(1))
 	$$(call pnr_flow,$(1))
+	$$(call pnr_equiv,$(1))
 endef
 
 $(foreach u,$(PNR_UNITS),$(eval $(call pnr_unit,$(u))))
