@@ -6,7 +6,8 @@
 """Reads each unit's layout reports and prints one table.
 
 Usage: table.py PNR_DIR UNIT... ; exits 1 on a missing or unparsed report, a
-router DRC violation, an unrouted net or a negative slack.
+router DRC violation, an unrouted net, a negative slack or a routed netlist
+not proved equal to its RTL.
 """
 
 import re
@@ -16,7 +17,7 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
 COLUMNS = ("unit", "cells", "area um2", "setup WC", "hold WC", "setup BC",
-           "hold BC", "DRC", "unrouted", "run s")
+           "hold BC", "DRC", "unrouted", "equal", "run s")
 
 
 def read_unit(pnr_dir, unit):
@@ -26,6 +27,7 @@ def read_unit(pnr_dir, unit):
     drc_file = reports / "5_route_drc.rpt"
     route_log = pnr_dir / "logs" / "asap7" / unit / "base" / "5_2_route.log"
     runtime_file = pnr_dir / unit / "runtime_s"
+    equiv_file = pnr_dir / unit / "equiv_rc"
     row = {"unit": unit}
     faults = []
 
@@ -65,6 +67,15 @@ def read_unit(pnr_dir, unit):
         row["DRC"] = str(count)
         if count:
             faults.append(f"{unit}: {count} router DRC violations")
+
+    # Equivalence of the routed netlist, where only exit 0 is a proof
+    if not equiv_file.is_file():
+        faults.append(f"{unit}: no equivalence result")
+    else:
+        code = equiv_file.read_text().strip()
+        row["equal"] = "yes" if code == "0" else f"no ({code})"
+        if code != "0":
+            faults.append(f"{unit}: routed netlist not proved equal (exit {code})")
 
     # Run time of the flow
     if runtime_file.is_file():
