@@ -45,7 +45,8 @@ $(eval $(call suite,collect_small,tb_collect,unit.test_collect_smoke,$(CURDIR)/d
 
 # Proof properties as concurrent assertions under random stimulus
 $(eval $(call suite,formal_march,bgw_march_order_check,unit.test_formal_props,$(CURDIR)/formal/bgw_march_order_check.sv))
-$(eval $(call suite,formal_signature,bgw_signature_check,unit.test_formal_props,$(CURDIR)/formal/bgw_signature_check.sv))
+$(eval $(call suite,formal_signature,bgw_signature_check,unit.test_formal_props,$(CURDIR)/formal/bgw_collect_check.sv $(CURDIR)/formal/bgw_analyze_check.sv $(CURDIR)/formal/bgw_signature_check.sv))
+$(eval $(call suite,formal_collect,bgw_collect_check,unit.test_formal_props,$(CURDIR)/formal/bgw_collect_check.sv))
 
 # Abort at a session boundary and core reset in fuse programming
 $(eval $(call suite,review_d3,tb_slice,test_top_review,$(SLICE) -GDepth=3))

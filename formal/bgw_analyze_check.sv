@@ -132,6 +132,43 @@ module bgw_analyze_check
     end
   end
 
+  // Committed lines and overflow flags of the captured bank
+  logic [SpareCntW:0] must_rows;
+  logic [SpareCntW:0] must_ios;
+  logic               flagged;
+  logic               early;
+
+  always_comb begin
+    must_rows = '0;
+    must_ios  = '0;
+    for (int p = 0; p < Np; p++) begin
+      must_rows = must_rows + (SpareCntW + 1)'(parent_q[p].valid && parent_q[p].row_must);
+      must_ios  = must_ios + (SpareCntW + 1)'(parent_q[p].valid && parent_q[p].io_must);
+    end
+  end
+
+  assign flagged = hdr_q.parent_overflow || hdr_q.child_overflow || hdr_q.must_overflow;
+  assign early   = result_valid_o && ((result_o.status == ResIrrParent) ||
+                                      (result_o.status == ResIrrChild) ||
+                                      (result_o.status == ResIrrMust));
+
+  // Cycles from the capture to the result
+  logic [31:0] wait_bound;
+
+  assign wait_bound = 32'(u_analyze.SearchCap) + 32'd1;
+
+  logic [7:0] wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else if ((u_analyze.state_q == 2'd0) || result_valid_o) begin
+      wait_q <= '0;
+    end else if (wait_q != '1) begin
+      wait_q <= wait_q + 8'd1;
+    end
+  end
+
   logic repaired;
   logic chk_has_bank;
   logic chk_macro;
@@ -148,7 +185,26 @@ module bgw_analyze_check
   assign chk_covers   = !repaired || all_covered;
   assign chk_no_fault = !(result_valid_o && (result_o.status == ResNoFault)) || !any_entry;
 
+  logic chk_early;
+  logic chk_flagged;
+  logic chk_done;
+
+  assign chk_early   = !early || flagged || (must_rows > (SpareCntW + 1)'(hdr_q.spares.ar)) ||
+      (must_ios > (SpareCntW + 1)'(hdr_q.spares.ac));
+  assign chk_flagged = !result_valid_o || !flagged || early;
+  assign chk_done    = 32'(wait_q) <= wait_bound;
+
 `ifdef FORMAL
+  // In the slot proof the analyzer's proved properties are assumed, and the
+  // bank it is given is checked against its environment instead.
+`ifdef SLOT_PROOF
+`define BGW_PROVED(name, prop) name: assume property (@(posedge clk_i) init_q || (prop));
+`define BGW_GIVEN(name, prop) name: assert property (@(posedge clk_i) init_q || (prop));
+`else
+`define BGW_PROVED(name, prop) name: assert property (@(posedge clk_i) init_q || (prop));
+`define BGW_GIVEN(name, prop) name: assume property (@(posedge clk_i) init_q || (prop));
+`endif
+
   // ---------------------------------------------------------------------------
   // Environment: a bank as collection presents it
   // ---------------------------------------------------------------------------
@@ -184,16 +240,19 @@ module bgw_analyze_check
     end
   end
 
+  logic bank_still;
+
+  assign bank_still = bank_valid_i && (bank_hdr_i == hdr_in_q) && (bank_parent_i == parent_in_q) &&
+      (bank_child_i == child_in_q);
+
+`ifndef SLOT_PROOF
   always_comb begin
     assume (rst_ni == !init_q);
-    if (bank_valid_i) begin
-      assume (bank_ok);
-    end
-    if (!init_q && held_q) begin
-      assume (bank_valid_i && (bank_hdr_i == hdr_in_q) && (bank_parent_i == parent_in_q) &&
-              (bank_child_i == child_in_q));
-    end
   end
+`endif
+
+  `BGW_GIVEN(BankOk_A, !bank_valid_i || bank_ok)
+  `BGW_GIVEN(BankStill_A, !held_q || bank_still)
 
   // ---------------------------------------------------------------------------
   // Induction invariants
@@ -288,6 +347,16 @@ module bgw_analyze_check
 
   assign nodes_sound = &unit_sound;
 
+  // The wait follows the search's own cycle count
+  logic wait_inv;
+
+  assign wait_inv = ((u_analyze.state_q != 2'd1) || (wait_q == '0)) &&
+      ((u_analyze.state_q != 2'd2) ||
+       ((32'(wait_q) == 32'(u_analyze.cycles_q) + 1) &&
+        (32'(u_analyze.cycles_q) < 32'(u_analyze.SearchCap)))) &&
+      ((u_analyze.state_q != 2'd3) || (32'(wait_q) <= wait_bound)) &&
+      (!u_analyze.finish_q || (wait_q <= 8'd1));
+
   assign best_sound = !u_analyze.best_q.valid || (node_sound(
       '0,
       u_analyze.best_q.rows,
@@ -354,41 +423,34 @@ module bgw_analyze_check
     copy_matches = copy_matches && (32'(hdr_q.spares.ar) <= Rs) && (32'(hdr_q.spares.ac) <= Cs);
   end
 
-  Nodes_A :
-  assert property (@(posedge clk_i) init_q || !searching || nodes_sound);
-  Best_A :
-  assert property (@(posedge clk_i) init_q || !searching || best_sound);
-  Load_A :
-  assert property (@(posedge clk_i) init_q || !loaded || load_matches);
-  Copy_A :
-  assert property (@(posedge clk_i) init_q || !(loaded || (u_analyze.state_q == 2'd1)) ||
-                           copy_matches);
-  Release_A :
-  assert property (@(posedge clk_i) init_q || (bank_release_o == (u_analyze.state_q == 2'd1)));
-  Owed_A :
-  assert property (@(posedge clk_i) init_q || (owed_q == (loaded ? 2'd1 : 2'd0)));
-  Finish_A :
-  assert property (@(posedge clk_i) init_q || !u_analyze.finish_q ||
+  `BGW_PROVED(Nodes_A, !searching || nodes_sound)
+  `BGW_PROVED(Best_A, !searching || best_sound)
+  `BGW_PROVED(Load_A, !loaded || load_matches)
+  `BGW_PROVED(Copy_A, !(loaded || (u_analyze.state_q == 2'd1)) ||
+                           copy_matches)
+  `BGW_PROVED(Release_A, (bank_release_o == (u_analyze.state_q == 2'd1)))
+  `BGW_PROVED(Owed_A, (owed_q == (loaded ? 2'd1 : 2'd0)))
+  `BGW_PROVED(Finish_A, !u_analyze.finish_q ||
                              ((u_analyze.state_q == 2'd3) &&
                               ((u_analyze.status_q != ResRepaired) ||
-                               (u_analyze.root_uncov == '0))));
-
-  HasBank_A :
-  assert property (@(posedge clk_i) init_q || chk_has_bank);
-  Macro_A :
-  assert property (@(posedge clk_i) init_q || chk_macro);
-  Rows_A :
-  assert property (@(posedge clk_i) init_q || chk_rows);
-  Ios_A :
-  assert property (@(posedge clk_i) init_q || chk_ios);
-  Covers_A :
-  assert property (@(posedge clk_i) init_q || chk_covers);
-  NoFault_A :
-  assert property (@(posedge clk_i) init_q || chk_no_fault);
+                               (u_analyze.root_uncov == '0))))
+  `BGW_PROVED(HasBank_A, chk_has_bank)
+  `BGW_PROVED(Macro_A, chk_macro)
+  `BGW_PROVED(Rows_A, chk_rows)
+  `BGW_PROVED(Ios_A, chk_ios)
+  `BGW_PROVED(Covers_A, chk_covers)
+  `BGW_PROVED(NoFault_A, chk_no_fault)
+  `BGW_PROVED(Early_A, chk_early)
+  `BGW_PROVED(Flagged_A, chk_flagged)
+  `BGW_PROVED(Done_A, chk_done)
+  `BGW_PROVED(Wait_A, wait_inv)
 
   Repaired_C :
   cover property (@(posedge clk_i) !init_q && repaired && (rows_used == RowW'(2)) &&
                               (ios_used == RowW'(2)));
+
+`undef BGW_PROVED
+`undef BGW_GIVEN
 `endif
 
 endmodule

@@ -1,20 +1,16 @@
 [tasks]
 prove
-bmc
 cover
 
 [options]
 prove: mode prove
-prove: depth 5
-bmc: mode bmc
-bmc: depth 12
+prove: depth 2
 cover: mode cover
 cover: depth 12
 timeout 540
 
 [engines]
-prove: smtbmc yices
-bmc: smtbmc bitwuzla
+prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]

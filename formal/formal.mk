@@ -10,12 +10,11 @@ FORMAL_TOP   := $(firstword $(MAKEFILE_LIST))
 FORMAL_RUNS := \
   march_order_prove:march_order:prove \
   march_order_cover:march_order:cover \
-  signature_prove:signature:prove \
-  signature_bmc:signature:bmc \
   collect_prove:collect:prove \
-  collect_bmc:collect:bmc \
+  collect_cover:collect:cover \
   analyze_prove:analyze:prove \
-  analyze_cover:analyze:cover
+  analyze_cover:analyze:cover \
+  signature_prove:signature:prove
 
 .PHONY: formal $(addprefix formal-,$(foreach r,$(FORMAL_RUNS),$(word 1,$(subst :, ,$(r)))))
 

@@ -1,19 +1,20 @@
 [tasks]
 prove
-bmc
+cover
 
 [options]
 prove: mode prove
-bmc: mode bmc
-bmc: depth 16
+prove: depth 2
+cover: mode cover
+cover: depth 24
 timeout 540
 
 [engines]
-prove: abc pdr
-bmc: smtbmc bitwuzla
+prove: smtbmc bitwuzla
+cover: smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS bgw_pkg.sv bgw_collect_pkg.sv bgw_collect_match.sv bgw_collect_decide.sv bgw_collect.sv bgw_analyze_node.sv bgw_analyze.sv bgw_signature_check.sv --top bgw_signature_check
+read_slang -D FORMAL -D SYNTHESIS -D SLOT_PROOF bgw_pkg.sv bgw_collect_pkg.sv bgw_collect_match.sv bgw_collect_decide.sv bgw_collect.sv bgw_analyze_node.sv bgw_analyze.sv bgw_collect_check.sv bgw_analyze_check.sv bgw_signature_check.sv --top bgw_signature_check
 prep -top bgw_signature_check
 
 [files]
@@ -25,4 +26,6 @@ rtl/bgw_collect_decide.sv
 rtl/bgw_collect.sv
 rtl/bgw_analyze_node.sv
 rtl/bgw_analyze.sv
+formal/bgw_collect_check.sv
+formal/bgw_analyze_check.sv
 formal/bgw_signature_check.sv

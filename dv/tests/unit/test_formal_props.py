@@ -165,13 +165,78 @@ async def signature(dut, rng):
 
 
 # -----------------------------------------------------------------------------
+# Collection banks
+# -----------------------------------------------------------------------------
+async def collect(dut, rng):
+    """Sessions back to back through both banks, with reports right behind a
+    marker, abort markers right after a normal one and random releases."""
+    watch = (rng.randrange(ROW_LIMIT), rng.randrange(IO_LIMIT))
+    await reset(dut, {
+        "fail_i": 0,
+        "spares_valid_i": 0,
+        "spares_i": 0,
+        "bank_release_i": 0,
+        "watch_row_i": watch[0],
+        "watch_io_i": watch[1],
+    })
+    release_rate = rng.choice([0.05, 0.3, 0.9])
+    # Sessions prepared and not yet closed by a marker on fail_i
+    arrived = 0
+    sessions = rng.randint(6, 14)
+    closed = 0
+    cycles = 0
+    while closed < sessions:
+        fail = 0
+        spares = None
+        pending = int(dut.u_collect.has_pending.value)
+        if arrived < 2 and not pending and int(dut.idle_free_o.value) and rng.random() < 0.5:
+            spares = spares_word(rng.randrange(4), rng.randint(0, SPARES), rng.randint(0, SPARES))
+        if arrived > 0:
+            draw = rng.random()
+            if draw < 0.08:
+                fail = fail_word(0, eos=1, abort=int(rng.random() < 0.3))
+            elif draw < 0.12:
+                fail = random_report(rng, watch, 1)
+            elif draw < 0.75:
+                fail = random_report(rng, watch, 0)
+        if (fail >> 1) & 1:
+            # A marker on fail_i holds idle_free_o low
+            spares = None
+            arrived -= 1
+            closed += 1
+        if spares is not None:
+            arrived += 1
+        dut.fail_i.value = fail
+        dut.spares_valid_i.value = int(spares is not None)
+        dut.spares_i.value = 0 if spares is None else spares
+        dut.bank_release_i.value = int(
+            bool(int(dut.bank_valid_o.value)) and rng.random() < release_rate)
+        await FallingEdge(dut.clk_i)
+        cycles += 1
+        assert cycles < 20000, "sessions did not close"
+
+    # Drain the frozen banks
+    dut.fail_i.value = 0
+    dut.spares_valid_i.value = 0
+    for _ in range(40):
+        dut.bank_release_i.value = int(dut.bank_valid_o.value)
+        await FallingEdge(dut.clk_i)
+    dut.bank_release_i.value = 0
+
+
+# -----------------------------------------------------------------------------
 # Test
 # -----------------------------------------------------------------------------
 @cocotb.test()
 async def random_streams(dut):
     """Runs the wrapper's own stream and reads its check counters."""
     rng = random.Random(cocotb.RANDOM_SEED)
-    runner = march_order if hasattr(dut, "req_o") else signature
+    if hasattr(dut, "req_o"):
+        runner = march_order
+    elif hasattr(dut, "bank_release_i"):
+        runner = collect
+    else:
+        runner = signature
     cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
     for _ in range(8 if runner is march_order else 20):
         await runner(dut, rng)
