@@ -25,7 +25,7 @@ SLANG_LINT     := slang -Irtl --error-limit=50
 all: lint test elab
 
 # Everything continuous integration runs
-ci: lint test elab mutants
+ci: lint test elab mutants formal
 
 # -----------------------------------------------------------------------------
 # Lint of each shipped file list

@@ -445,12 +445,27 @@ module bgw_analyze_check
   `BGW_PROVED(Done_A, chk_done)
   `BGW_PROVED(Wait_A, wait_inv)
 
+`ifndef SLOT_PROOF
   Repaired_C :
   cover property (@(posedge clk_i) !init_q && repaired && (rows_used == RowW'(2)) &&
                               (ios_used == RowW'(2)));
+`endif
 
 `undef BGW_PROVED
 `undef BGW_GIVEN
+`else
+  // ---------------------------------------------------------------------------
+  // Concurrent form for simulation
+  // ---------------------------------------------------------------------------
+  `BGW_ASSERT(HasBank_A, chk_has_bank, clk_i, rst_ni)
+  `BGW_ASSERT(Macro_A, chk_macro, clk_i, rst_ni)
+  `BGW_ASSERT(Rows_A, chk_rows, clk_i, rst_ni)
+  `BGW_ASSERT(Ios_A, chk_ios, clk_i, rst_ni)
+  `BGW_ASSERT(Covers_A, chk_covers, clk_i, rst_ni)
+  `BGW_ASSERT(NoFault_A, chk_no_fault, clk_i, rst_ni)
+  `BGW_ASSERT(Early_A, chk_early, clk_i, rst_ni)
+  `BGW_ASSERT(Flagged_A, chk_flagged, clk_i, rst_ni)
+  `BGW_ASSERT(Done_A, chk_done, clk_i, rst_ni)
 `endif
 
 endmodule

@@ -920,8 +920,11 @@ module bgw_collect_check
   `BGW_PROVED(Stable_A, chk_stable)
   `BGW_PROVED(Queue_A, chk_queue)
 
+`ifndef SLOT_PROOF
   Held_C: cover property (@(posedge clk_i) !init_q && bank_valid_o && closed_head.reported &&
                           !dead && (closed_head.spares.ar != '0));
+  Full_C: cover property (@(posedge clk_i) !init_q && bank_valid_o && !dead && (&entry_valid));
+`endif
 
 `undef BGW_PROVED
 `undef BGW_GIVEN

@@ -119,6 +119,28 @@ def random_report(rng, watch, last):
     return fail_word(1, row, count, ios[:4], eos=last)
 
 
+def reporter(rng, watch):
+    """Reports on a few rows and I/Os per run, so that faults repeat, lines
+    fill up and reports overlap the one ahead."""
+    rows = [watch[0]] + rng.sample(range(ROW_LIMIT), 3)
+    ios = sorted(set([watch[1]] + rng.sample(range(IO_LIMIT), 3)))
+    previous = None
+
+    def report(last):
+        nonlocal previous
+        if previous is not None and rng.random() < 0.3:
+            word = previous
+        elif rng.random() < 0.1:
+            word = random_report(rng, watch, 0)
+        else:
+            chosen = sorted(rng.sample(ios, rng.choice([1, 1, 1, 2, 2, 3])))
+            word = fail_word(1, rng.choice(rows), len(chosen), chosen)
+        previous = word
+        return word | (last << 1)
+
+    return report
+
+
 async def signature(dut, rng):
     watch = (rng.randrange(ROW_LIMIT), rng.randrange(IO_LIMIT))
     await reset(dut, {
@@ -141,22 +163,23 @@ async def signature(dut, rng):
         # One prepare per session, into a free bank
         while not int(dut.idle_free_o.value):
             await cycle()
-        spares = spares_word(rng.randrange(256), rng.randint(0, SPARES), rng.randint(0, SPARES))
+        spares = spares_word(rng.randrange(4), rng.choice([0, 1, 2, 2]), rng.choice([0, 1, 2, 2]))
         await cycle(spares=spares)
         await cycle()
         await cycle()
 
         # Reports with gaps, then the marker
         aborted = rng.random() < 0.1
+        report = reporter(rng, watch)
         for _ in range(rng.randint(0, 12)):
-            if rng.random() < 0.5:
-                await cycle(random_report(rng, watch, 0))
+            if rng.random() < 0.7:
+                await cycle(report(0))
             else:
                 await cycle()
         if aborted:
             await cycle(fail_word(0, eos=1, abort=1))
         elif rng.random() < 0.5:
-            await cycle(random_report(rng, watch, 1))
+            await cycle(report(1))
         else:
             await cycle(fail_word(0, eos=1))
 
@@ -180,6 +203,8 @@ async def collect(dut, rng):
         "watch_io_i": watch[1],
     })
     release_rate = rng.choice([0.05, 0.3, 0.9])
+    report = reporter(rng, watch)
+
     # Sessions prepared and not yet closed by a marker on fail_i
     arrived = 0
     sessions = rng.randint(6, 14)
@@ -190,15 +215,15 @@ async def collect(dut, rng):
         spares = None
         pending = int(dut.u_collect.has_pending.value)
         if arrived < 2 and not pending and int(dut.idle_free_o.value) and rng.random() < 0.5:
-            spares = spares_word(rng.randrange(4), rng.randint(0, SPARES), rng.randint(0, SPARES))
+            spares = spares_word(rng.randrange(4), rng.choice([0, 1, 2, 2]), rng.choice([0, 1, 2, 2]))
         if arrived > 0:
             draw = rng.random()
             if draw < 0.08:
                 fail = fail_word(0, eos=1, abort=int(rng.random() < 0.3))
             elif draw < 0.12:
-                fail = random_report(rng, watch, 1)
+                fail = report(1)
             elif draw < 0.75:
-                fail = random_report(rng, watch, 0)
+                fail = report(0)
         if (fail >> 1) & 1:
             # A marker on fail_i holds idle_free_o low
             spares = None
