@@ -8,6 +8,7 @@ prove: depth 2
 cover: mode cover
 cover: depth 12
 timeout 540
+vcd_sim on
 
 [engines]
 prove: smtbmc bitwuzla

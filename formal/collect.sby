@@ -6,8 +6,9 @@ cover
 prove: mode prove
 prove: depth 2
 cover: mode cover
-cover: depth 12
+cover: depth 10
 timeout 540
+vcd_sim on
 
 [engines]
 prove: smtbmc bitwuzla

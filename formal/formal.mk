@@ -14,15 +14,19 @@ FORMAL_RUNS := \
   collect_cover:collect:cover \
   analyze_prove:analyze:prove \
   analyze_cover:analyze:cover \
-  signature_prove:signature:prove
+  signature_prove:signature:prove \
+  signature_cover:signature:cover
 
-.PHONY: formal $(addprefix formal-,$(foreach r,$(FORMAL_RUNS),$(word 1,$(subst :, ,$(r)))))
+FORMAL_NAMES := $(foreach r,$(FORMAL_RUNS),$(word 1,$(subst :, ,$(r))))
+FORMAL_JOBS  ?= 4
 
-# Every run is attempted, and any failed, undecided or timed-out one fails the target
+.PHONY: formal $(addprefix formal-,$(FORMAL_NAMES))
+
+# Every run is attempted, several at once, and any failed, undecided or
+# timed-out one fails the target
 formal:
-	@rc=0; for run in $(FORMAL_RUNS); do \
-	  $(MAKE) --no-print-directory -f $(FORMAL_TOP) formal-$${run%%:*} || rc=1; \
-	done; exit $$rc
+	@$(MAKE) --no-print-directory -f $(FORMAL_TOP) -k -j$(FORMAL_JOBS) \
+	  $(addprefix formal-,$(FORMAL_NAMES))
 
 define formal_run
 formal-$(1):
