@@ -21,6 +21,11 @@ TAG_GROUP = 16
 DATA_DEPTH = 64
 TAG_DEPTH = 128
 
+RESULT_STATUS_LSB = 77
+STATUS_NAMES = ["not run", "no fault", "repaired", "parent overflow", "child overflow",
+                "must overflow", "search failed", "aborted"]
+STATUSES = [0] * 8
+
 ROW_LIMIT = 16
 IO_LIMIT = 8
 SPARES = 2
@@ -156,7 +161,10 @@ async def signature(dut, rng):
         dut.fail_i.value = fail
         dut.spares_valid_i.value = int(spares is not None)
         dut.spares_i.value = 0 if spares is None else spares
-        dut.result_ready_i.value = int(rng.random() < 0.6)
+        ready = rng.random() < 0.6
+        dut.result_ready_i.value = int(ready)
+        if ready and int(dut.result_valid_o.value):
+            STATUSES[(int(dut.result_o.value) >> RESULT_STATUS_LSB) & 7] += 1
         await FallingEdge(dut.clk_i)
 
     for _ in range(rng.randint(4, 8)):
@@ -265,6 +273,9 @@ async def random_streams(dut):
     cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
     for _ in range(8 if runner is march_order else 20):
         await runner(dut, rng)
+    if runner is signature:
+        dut._log.info("results taken: %s", ", ".join(
+            f"{name} {count}" for name, count in zip(STATUS_NAMES, STATUSES) if count))
     checks = int(dut.checks_o.value)
     errors = int(dut.errors_o.value)
     dut._log.info("checks %d, failed checks %d", checks, errors)
