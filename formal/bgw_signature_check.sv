@@ -193,6 +193,7 @@ module bgw_signature_check
   logic chk_covers;
   logic chk_no_fault;
   logic chk_early;
+  logic chk_overflow;
   logic chk_progress;
 
   assign chk_has_session = !result_valid_o || held_valid_q;
@@ -203,6 +204,7 @@ module bgw_signature_check
   assign chk_no_fault = !(result_valid_o && (result_o.status == ResNoFault)) || !held_q.reported;
   assign chk_early = !early || flagged || (must_rows > (SpareCntW + 1)'(held_q.spares.ar)) ||
       (must_ios > (SpareCntW + 1)'(held_q.spares.ac));
+  assign chk_overflow = !result_valid_o || !flagged || early;
   assign chk_progress = 32'(timer_q) <= Bound;
 
   // ---------------------------------------------------------------------------
@@ -277,6 +279,7 @@ module bgw_signature_check
   Covers_A: assert property (@(posedge clk_i) init_q || chk_covers);
   NoFault_A: assert property (@(posedge clk_i) init_q || chk_no_fault);
   Early_A: assert property (@(posedge clk_i) init_q || chk_early);
+  Overflow_A: assert property (@(posedge clk_i) init_q || chk_overflow);
   Progress_A: assert property (@(posedge clk_i) init_q || chk_progress);
 
   Repaired_C: cover property (@(posedge clk_i) !init_q && repaired && held_q.reported &&
@@ -311,6 +314,7 @@ module bgw_signature_check
   `BGW_CHECK(Covers_A, repaired && held_q.reported |-> covered)
   `BGW_CHECK(NoFault_A, result_valid_o && result_o.status == ResNoFault |-> !held_q.reported)
   `BGW_CHECK(Early_A, early |-> chk_early)
+  `BGW_CHECK(Overflow_A, result_valid_o && flagged |-> early)
   `BGW_CHECK(Progress_A, waiting && !result_valid_o |-> ##[0:Bound] result_valid_o)
 
   `undef BGW_CHECK
