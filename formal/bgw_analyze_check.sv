@@ -194,66 +194,6 @@ module bgw_analyze_check
   assign chk_flagged = !result_valid_o || !flagged || early;
   assign chk_done    = 32'(wait_q) <= wait_bound;
 
-`ifdef FORMAL
-  // In the slot proof the analyzer's proved properties are assumed, and the
-  // bank it is given is checked against its environment instead.
-`ifdef SLOT_PROOF
-`define BGW_PROVED(name, prop) name: assume property (@(posedge clk_i) init_q || (prop));
-`define BGW_GIVEN(name, prop) name: assert property (@(posedge clk_i) init_q || (prop));
-`else
-`define BGW_PROVED(name, prop) name: assert property (@(posedge clk_i) init_q || (prop));
-`define BGW_GIVEN(name, prop) name: assume property (@(posedge clk_i) init_q || (prop));
-`endif
-
-  // ---------------------------------------------------------------------------
-  // Environment: a bank as collection presents it
-  // ---------------------------------------------------------------------------
-  logic          init_q = 1'b1;
-  logic          held_q;
-  bgw_bank_hdr_t hdr_in_q;
-  bgw_parent_t   parent_in_q   [Np];
-  bgw_child_t    child_in_q    [Nc];
-  logic          bank_ok;
-
-  always_ff @(posedge clk_i) begin
-    init_q      <= 1'b0;
-    held_q      <= bank_valid_i && !bank_release_o;
-    hdr_in_q    <= bank_hdr_i;
-    parent_in_q <= bank_parent_i;
-    child_in_q  <= bank_child_i;
-  end
-
-  always_comb begin
-    bank_ok = (32'(bank_hdr_i.spares.ar) <= Rs) && (32'(bank_hdr_i.spares.ac) <= Cs);
-    for (int p = 0; p < Np; p++) begin
-      bank_ok = bank_ok && (32'(bank_parent_i[p].row) < RowLimit) &&
-          (32'(bank_parent_i[p].io) < IoLimit);
-    end
-    for (int c = 0; c < Nc; c++) begin
-      bank_ok = bank_ok && (32'(bank_child_i[c].other) < (bank_child_i[c].on_row ? IoLimit : RowLimit));
-      // A stored child belongs to a parent that holds a fault
-      if (bank_child_i[c].valid) begin
-        bank_ok = bank_ok && (32'(bank_child_i[c].parent) < Np) &&
-            bank_parent_i[bank_child_i[c].parent].valid &&
-            !bank_parent_i[bank_child_i[c].parent].line_only;
-      end
-    end
-  end
-
-  logic bank_still;
-
-  assign bank_still = bank_valid_i && (bank_hdr_i == hdr_in_q) && (bank_parent_i == parent_in_q) &&
-      (bank_child_i == child_in_q);
-
-`ifndef SLOT_PROOF
-  always_comb begin
-    assume (rst_ni == !init_q);
-  end
-`endif
-
-  `BGW_GIVEN(BankOk_A, !bank_valid_i || bank_ok)
-  `BGW_GIVEN(BankStill_A, !held_q || bank_still)
-
   // ---------------------------------------------------------------------------
   // Induction invariants
   // ---------------------------------------------------------------------------
@@ -423,6 +363,66 @@ module bgw_analyze_check
     copy_matches = copy_matches && (32'(hdr_q.spares.ar) <= Rs) && (32'(hdr_q.spares.ac) <= Cs);
   end
 
+`ifdef FORMAL
+  // In the slot proof the analyzer's proved properties are assumed, and the
+  // bank it is given is checked against its environment instead.
+`ifdef SLOT_PROOF
+`define BGW_PROVED(name, prop) name: assume property (@(posedge clk_i) init_q || (prop));
+`define BGW_GIVEN(name, prop) name: assert property (@(posedge clk_i) init_q || (prop));
+`else
+`define BGW_PROVED(name, prop) name: assert property (@(posedge clk_i) init_q || (prop));
+`define BGW_GIVEN(name, prop) name: assume property (@(posedge clk_i) init_q || (prop));
+`endif
+
+  // ---------------------------------------------------------------------------
+  // Environment: a bank as collection presents it
+  // ---------------------------------------------------------------------------
+  logic          init_q = 1'b1;
+  logic          held_q;
+  bgw_bank_hdr_t hdr_in_q;
+  bgw_parent_t   parent_in_q   [Np];
+  bgw_child_t    child_in_q    [Nc];
+  logic          bank_ok;
+
+  always_ff @(posedge clk_i) begin
+    init_q      <= 1'b0;
+    held_q      <= bank_valid_i && !bank_release_o;
+    hdr_in_q    <= bank_hdr_i;
+    parent_in_q <= bank_parent_i;
+    child_in_q  <= bank_child_i;
+  end
+
+  always_comb begin
+    bank_ok = (32'(bank_hdr_i.spares.ar) <= Rs) && (32'(bank_hdr_i.spares.ac) <= Cs);
+    for (int p = 0; p < Np; p++) begin
+      bank_ok = bank_ok && (32'(bank_parent_i[p].row) < RowLimit) &&
+          (32'(bank_parent_i[p].io) < IoLimit);
+    end
+    for (int c = 0; c < Nc; c++) begin
+      bank_ok = bank_ok && (32'(bank_child_i[c].other) < (bank_child_i[c].on_row ? IoLimit : RowLimit));
+      // A stored child belongs to a parent that holds a fault
+      if (bank_child_i[c].valid) begin
+        bank_ok = bank_ok && (32'(bank_child_i[c].parent) < Np) &&
+            bank_parent_i[bank_child_i[c].parent].valid &&
+            !bank_parent_i[bank_child_i[c].parent].line_only;
+      end
+    end
+  end
+
+  logic bank_still;
+
+  assign bank_still = bank_valid_i && (bank_hdr_i == hdr_in_q) && (bank_parent_i == parent_in_q) &&
+      (bank_child_i == child_in_q);
+
+`ifndef SLOT_PROOF
+  always_comb begin
+    assume (rst_ni == !init_q);
+  end
+`endif
+
+  `BGW_GIVEN(BankOk_A, !bank_valid_i || bank_ok)
+  `BGW_GIVEN(BankStill_A, !held_q || bank_still)
+
   `BGW_PROVED(Nodes_A, !searching || nodes_sound)
   `BGW_PROVED(Best_A, !searching || best_sound)
   `BGW_PROVED(Load_A, !loaded || load_matches)
@@ -466,6 +466,15 @@ module bgw_analyze_check
   `BGW_ASSERT(Early_A, chk_early, clk_i, rst_ni)
   `BGW_ASSERT(Flagged_A, chk_flagged, clk_i, rst_ni)
   `BGW_ASSERT(Done_A, chk_done, clk_i, rst_ni)
+  `BGW_ASSERT(Nodes_A, !searching || nodes_sound, clk_i, rst_ni)
+  `BGW_ASSERT(Best_A, !searching || best_sound, clk_i, rst_ni)
+  `BGW_ASSERT(Load_A, !loaded || load_matches, clk_i, rst_ni)
+  `BGW_ASSERT(Copy_A, !(loaded || (u_analyze.state_q == 2'd1)) || copy_matches, clk_i, rst_ni)
+  `BGW_ASSERT(Release_A, bank_release_o == (u_analyze.state_q == 2'd1), clk_i, rst_ni)
+  `BGW_ASSERT(Owed_A, owed_q == (loaded ? 2'd1 : 2'd0), clk_i, rst_ni)
+  `BGW_ASSERT(Finish_A, !u_analyze.finish_q || ((u_analyze.state_q == 2'd3) &&
+      ((u_analyze.status_q != ResRepaired) || (u_analyze.root_uncov == '0))), clk_i, rst_ni)
+  `BGW_ASSERT(Wait_A, wait_inv, clk_i, rst_ni)
 `endif
 
 endmodule
