@@ -127,8 +127,8 @@ def random_report(rng, watch, last):
 def reporter(rng, watch):
     """Reports on a few rows and I/Os per run, so that faults repeat, lines
     fill up and reports overlap the one ahead."""
-    rows = [watch[0]] + rng.sample(range(ROW_LIMIT), 3)
-    ios = sorted(set([watch[1]] + rng.sample(range(IO_LIMIT), 3)))
+    rows = [watch[0]] + rng.sample(range(ROW_LIMIT), rng.randint(1, 5))
+    ios = sorted(set([watch[1]] + rng.sample(range(IO_LIMIT), rng.randint(2, 5))))
     previous = None
 
     def report(last):
@@ -138,7 +138,7 @@ def reporter(rng, watch):
         elif rng.random() < 0.1:
             word = random_report(rng, watch, 0)
         else:
-            chosen = sorted(rng.sample(ios, rng.choice([1, 1, 1, 2, 2, 3])))
+            chosen = sorted(rng.sample(ios, min(len(ios), rng.choice([1, 1, 1, 2, 2, 3]))))
             word = fail_word(1, rng.choice(rows), len(chosen), chosen)
         previous = word
         return word | (last << 1)
