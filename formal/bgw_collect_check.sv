@@ -210,6 +210,45 @@ module bgw_collect_check
   assign result_take  = bank_release_i && bank_valid_o;
   assign closed_head  = closed_q[0];
 
+  // Prepared sessions: a marker takes the oldest, a spares write adds one
+  bgw_spares_t [      1:0] prepared_d;
+  logic        [      1:0] prepared_count_d;
+  closed_t     [Depth-1:0] closed_d;
+  logic        [      2:0] closed_count_d;
+
+  always_comb begin
+    prepared_d       = prepared_q;
+    prepared_count_d = prepared_count_q;
+    if (marker && (prepared_count_d != '0)) begin
+      prepared_d[0]    = prepared_d[1];
+      prepared_count_d = prepared_count_d - 2'd1;
+    end
+    if (spares_valid_i && (prepared_count_d != 2'd2)) begin
+      prepared_d[prepared_count_d[0]] = spares;
+      prepared_count_d                = prepared_count_d + 2'd1;
+    end
+  end
+
+  // Closed sessions: a release takes the oldest, a normal marker adds one
+  always_comb begin
+    closed_d       = closed_q;
+    closed_count_d = closed_count_q;
+    if (result_take && (closed_count_d != '0)) begin
+      for (int i = 0; i < Depth - 1; i++) begin
+        closed_d[i] = closed_d[i+1];
+      end
+      closed_d[Depth-1] = '0;
+      closed_count_d    = closed_count_d - 3'd1;
+    end
+    if (close_normal && (closed_count_d < 3'(Depth))) begin
+      closed_d[closed_count_d[1:0]].spares   = prepared_q[0];
+      closed_d[closed_count_d[1:0]].reported = reported_now;
+      closed_d[closed_count_d[1:0]].row_seen = row_seen_now;
+      closed_d[closed_count_d[1:0]].io_seen  = io_seen_now;
+      closed_count_d                         = closed_count_d + 3'd1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prepared_q       <= '0;
@@ -221,55 +260,16 @@ module bgw_collect_check
       closed_count_q   <= '0;
       arrived_count_q  <= '0;
     end else begin
-      // prepared sessions as fail_i sees them
-      arrived_count_q <= arrived_count_q + {1'b0, spares_valid_i} -
+      // Sessions prepared as fail_i sees them
+      arrived_count_q  <= arrived_count_q + {1'b0, spares_valid_i} -
           {1'b0, fail.eos && (arrived_count_q != '0)};
-
-      // prepared sessions
-      begin
-        bgw_spares_t [1:0] prepared;
-        logic [1:0] count;
-        prepared = prepared_q;
-        count    = prepared_count_q;
-        if (marker && (count != '0)) begin
-          prepared[0] = prepared[1];
-          count       = count - 2'd1;
-        end
-        if (spares_valid_i && (count != 2'd2)) begin
-          prepared[count[0]] = spares;
-          count              = count + 2'd1;
-        end
-        prepared_q       <= prepared;
-        prepared_count_q <= count;
-      end
-
-      reported_q <= marker ? 1'b0 : reported_now;
-      row_seen_q <= marker ? 1'b0 : row_seen_now;
-      io_seen_q  <= marker ? 1'b0 : io_seen_now;
-
-      // closed sessions waiting for analysis
-      begin
-        closed_t [Depth-1:0] closed;
-        logic [2:0] count;
-        closed = closed_q;
-        count  = closed_count_q;
-        if (result_take && (count != '0)) begin
-          for (int i = 0; i < Depth - 1; i++) begin
-            closed[i] = closed[i+1];
-          end
-          closed[Depth-1] = '0;
-          count           = count - 3'd1;
-        end
-        if (close_normal && (count < 3'(Depth))) begin
-          closed[count[1:0]].spares   = prepared_q[0];
-          closed[count[1:0]].reported = reported_now;
-          closed[count[1:0]].row_seen = row_seen_now;
-          closed[count[1:0]].io_seen  = io_seen_now;
-          count                       = count + 3'd1;
-        end
-        closed_q       <= closed;
-        closed_count_q <= count;
-      end
+      prepared_q       <= prepared_d;
+      prepared_count_q <= prepared_count_d;
+      reported_q       <= marker ? 1'b0 : reported_now;
+      row_seen_q       <= marker ? 1'b0 : row_seen_now;
+      io_seen_q        <= marker ? 1'b0 : io_seen_now;
+      closed_q         <= closed_d;
+      closed_count_q   <= closed_count_d;
     end
   end
 
