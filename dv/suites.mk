@@ -53,3 +53,7 @@ $(eval $(call suite,review_d3,tb_slice,test_top_review,$(SLICE) -GDepth=3))
 
 # Core side of the TAP crossing on its own
 $(eval $(call suite,tap_core_unit,bgw_tap_core,unit.test_tap_core_unit,))
+
+# Random abort placements at collar depths 1 and 3
+$(eval $(call suite,abort_d1,tb_slice,test_top_abort,$(SLICE) -GDepth=1))
+$(eval $(call suite,abort_d3,tb_slice,test_top_abort,$(SLICE) -GDepth=3))
