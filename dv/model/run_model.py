@@ -22,9 +22,10 @@ Fate       Meaning
 =========  ====================================================================
 normal     Ends with its own marker, is analyzed and its outcomes recorded
 cut        Stopped in the engine, ``A - start + 2`` operations, then the marker
-held       Due in ``A + 2`` after a normal end in ``A + 1``: abort marker with
-           no operation in ``A + 2``, or at most one operation after the return
-maybe      May have been prepared: the same as held, or never seen
+held       Due in ``A + 2`` after a normal end in ``A + 1``: its abort marker
+           alone in ``A + 2``
+maybe      May have been prepared but not reached the engine: its abort
+           marker alone once the last abort marker is back, or never seen
 not_run    Never seen, outcomes unchanged
 =========  ====================================================================
 """
@@ -318,9 +319,10 @@ class RunModel:
                                     f"{session.start} never got its abort marker")
                 continue
             start, count, marker = got
-            if count > 1:
+            if count:
                 problems.append(f"group {session.group}: {count} operations before the abort "
-                                "marker of a session that had not started, expected at most one")
+                                "marker of a session that had not reached the engine, expected "
+                                "none")
             session.start = start if start is not None else marker
             self._issue(session, min(count, session.length))
             session.marker = marker
@@ -420,6 +422,11 @@ def _selfcheck():
     assert image.macros[8].outcome == REPAIRED and image.macros[16].outcome == ABORTED
     assert model.cycles(0) == ops + lat and model.last_group(0) == 1
     assert model.summary() == SUMMARY_FAULT
+
+    # A held session may issue no operation
+    model = RunModel(rm.RepairImage(), program, 1, faults, False, lat)
+    model.plan(0b110, 0, abort=ops - 2)
+    assert len(model.settle({1: (ops + 20, 2, ops + 22)})) == 1
 
     # One operation later the second group is cut after one operation
     image = rm.RepairImage()

@@ -480,8 +480,9 @@ async def clean_run(env, rng, groups, avoid, problems, state):
     A report of the aborted session that reached a later bank would show as a
     fault on a macro that the model leaves fault-free.
     """
-    program = random_program(rng, 2)
-    bg_mask = 1 << rng.randrange(4)
+    # One read over the cleared array keeps the run at N operations
+    program = [Element(rng.randrange(2), rng.choice([0, 1, 2, 3]), [(0, 0)])]
+    bg_mask = 1
     faults = choose_faults(rng, groups, program, bg_mask, Carried.image, False, share=0.5)
     for macro in avoid:
         faults.pop(macro, None)
