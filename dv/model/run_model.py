@@ -17,17 +17,21 @@ An ``ABORT`` whose access phase is in cycle ``A`` puts the abort marker on the
 request in ``A + 2``, so the session in the engine issues its last operation
 in ``A + 1``. The fates of the sessions are the following.
 
-=========  ====================================================================
-Fate       Meaning
-=========  ====================================================================
-normal     Ends with its own marker, is analyzed and its outcomes recorded
-cut        Stopped in the engine, ``A - start + 2`` operations, then the marker
-held       Due in ``A + 2`` after a normal end in ``A + 1``: its abort marker
-           alone in ``A + 2``
-maybe      May have been prepared but not reached the engine: its abort
-           marker alone once the last abort marker is back, or never seen
-not_run    Never seen, outcomes unchanged
-=========  ====================================================================
+============  =================================================================
+Fate          Meaning
+============  =================================================================
+normal        Ends with its own marker, is analyzed and its outcomes recorded
+cut           Stopped in the engine, ``A - start + 2`` operations, then the
+              marker
+held          Due in ``A + 2`` after a normal end in ``A + 1``: its abort marker
+              alone in ``A + 2``
+maybe         May have been prepared but not reached the engine: its abort
+              marker alone once the last abort marker is back, or never seen
+retest_after  Retest of spares applied before the abort: a whole session once
+              the abort markers are back, with no spares and no further
+              retest, or, if it was already prepared, its abort marker alone
+not_run       Never seen, outcomes unchanged
+============  =================================================================
 """
 
 from dataclasses import dataclass, field
@@ -54,7 +58,15 @@ NORMAL = "normal"
 CUT = "cut"
 HELD = "held"
 MAYBE = "maybe"
+RETEST_AFTER = "retest_after"
 NOT_RUN = "not_run"
+
+RUNNING, AFTER_CUT, STOPPED = range(3)
+
+# The analysis ends within 160 cycles of the last compare (section 5.5) and
+# the merge is the only repair command left in a run's last session, so its
+# results are taken well within this many cycles of the markers' return
+RESULTS_TAKEN = 400
 
 # Interrupt and summary bits, as in the register header
 IRQ_DONE = 1 << 0
@@ -233,7 +245,7 @@ class RunModel:
         pending = [(g, False) for g in groups]
         retests = []
         previous = None
-        stopped = False
+        stage = RUNNING
         while pending or retests:
             if pending:
                 group, retest = pending.pop(0)
@@ -252,10 +264,13 @@ class RunModel:
                 session.start = retest_starts.pop(0)
 
             # Fate
-            if stopped:
-                session.fate = NOT_RUN
-            elif abort is None:
+            if abort is None:
                 session.fate = NORMAL
+            elif stage != RUNNING:
+                if retest:
+                    session.fate = RETEST_AFTER
+                else:
+                    session.fate = MAYBE if stage == AFTER_CUT else NOT_RUN
             elif session.start is not None and session.last <= abort + 1:
                 session.fate = NORMAL
             elif session.start is not None and session.start <= abort + 1:
@@ -263,30 +278,21 @@ class RunModel:
             elif (previous is not None and not retest and previous.fate == NORMAL
                   and session.start == abort + ABORT_DELAY):
                 session.fate = HELD
+            elif retest:
+                session.fate = RETEST_AFTER
             else:
                 session.fate = MAYBE
-            if session.fate in (HELD, MAYBE):
-                stopped = True
+            if session.fate == CUT:
+                stage = AFTER_CUT
+            elif session.fate != NORMAL:
+                stage = STOPPED
 
             # Operations, analysis and retests
             if session.fate == NORMAL:
                 self._issue(session, session.length)
                 if session.start is not None:
                     session.marker = session.last
-                if abort is None:
-                    apply = self.repair
-                elif session.last + self.latency > abort:
-                    apply = False
-                elif self.repair:
-                    if not retest_starts:
-                        raise ModelAmbiguity(
-                            f"group {group}: marker back in cycle {session.last + self.latency} "
-                            f"before the abort in {abort}, so whether its spares were applied "
-                            "is open")
-                    apply = True
-                else:
-                    apply = False
-                if self._analyze(session, apply):
+                if self._analyze(session, self._applies(session, retest_starts)):
                     retests.append(group)
             elif session.fate == CUT:
                 self._issue(session, abort - session.start + ABORT_DELAY)
@@ -297,35 +303,73 @@ class RunModel:
             previous = session
         return self.sessions
 
+    def _applies(self, session, retest_starts):
+        """Whether a normal session's new spares are applied.
+
+        After an abort they are applied only when the repair unit had taken
+        the session's results when the ``ABORT`` write was performed. The
+        results are in within :data:`RESULTS_TAKEN` cycles of the last
+        compare, so the abort decides only outside that window, or when a
+        retest of the run was seen to start before it.
+        """
+        abort = self.abort
+        if not self.repair:
+            return False
+        if abort is None:
+            return True
+        compare = session.last + self.latency
+        if compare > abort:
+            return False
+        if retest_starts or abort >= compare + RESULTS_TAKEN:
+            return True
+        raise ModelAmbiguity(
+            f"group {session.group}: markers back in cycle {compare}, {abort - compare} cycles "
+            "before the abort, so whether its results were taken is open")
+
     def _mark_aborted(self, session):
         for slot in range(NUM_SLOTS):
             self.image.macros[session.group * NUM_SLOTS + slot].outcome = ABORTED
 
     def settle(self, seen):
-        """Settle held and maybe sessions from what was seen.
+        """Settle held, maybe and after-abort retest sessions from what was seen.
 
         ``seen`` maps a session's index to (start, operations, marker cycle),
         or to None when the session never appeared. Returns a list of
         problems with the rules of section 6.6.
         """
         problems = []
+        first_retest = True
         for index, session in enumerate(self.sessions):
-            if session.fate not in (HELD, MAYBE):
+            if session.fate not in (HELD, MAYBE, RETEST_AFTER):
                 continue
             got = seen.get(index)
+            label = f"group {session.group}{' retest' if session.retest else ''}"
             if got is None:
                 if session.fate == HELD:
-                    problems.append(f"group {session.group}: prepared session due in cycle "
-                                    f"{session.start} never got its abort marker")
+                    problems.append(f"{label}: prepared session due in cycle {session.start} "
+                                    "never got its abort marker")
+                elif session.fate == RETEST_AFTER:
+                    problems.append(f"{label}: its spares were applied, but it was not "
+                                    "retested after the abort")
                 continue
             start, count, marker = got
-            if count:
-                problems.append(f"group {session.group}: {count} operations before the abort "
-                                "marker of a session that had not reached the engine, expected "
-                                "none")
             session.start = start if start is not None else marker
-            self._issue(session, min(count, session.length))
             session.marker = marker
+            if session.fate == RETEST_AFTER and count == session.length:
+                self._issue(session, count)
+                self._analyze(session, False)
+                session.fate = NORMAL
+                first_retest = False
+                continue
+            if count:
+                problems.append(f"{label}: {count} operations before its abort marker, expected "
+                                + ("none" if session.fate != RETEST_AFTER else
+                                   f"none or a whole retest of {session.length}"))
+            if session.fate == RETEST_AFTER and not first_retest:
+                problems.append(f"{label}: aborted, though only a retest prepared at the abort "
+                                "may be")
+            first_retest = False
+            self._issue(session, min(count, session.length))
             self._mark_aborted(session)
             session.fate = HELD
         self.settled = True
@@ -445,6 +489,23 @@ def _selfcheck():
     assert image.macros[8].outcome == ABORTED
     assert sessions[1].reports[0] == {}
     assert model.summary() == SUMMARY_FAULT | SUMMARY_REPAIRED | (1 << SUMMARY_RETESTS_SHIFT)
+
+    # Abort long after the first group's results were taken: it is retested after
+    image = rm.RepairImage()
+    model = RunModel(image, program, 1, faults, True, lat)
+    sessions = model.plan(0b110, 0, abort=ops - 1 + lat + 600)
+    assert [s.fate for s in sessions] == [NORMAL, CUT, RETEST_AFTER]
+    assert image.macros[8].rows[0] == rm.Slot(True, 10, False)
+    assert model.settle({2: (ops + 1000, ops, 2 * ops + 999)}) == []
+    assert image.macros[8].outcome == NO_FAULT and image.macros[16].outcome == ABORTED
+    assert model.cycles(0) == ops + lat and model.last_group(0) == 1
+    assert model.summary() == SUMMARY_FAULT | SUMMARY_REPAIRED | (1 << SUMMARY_RETESTS_SHIFT)
+    try:
+        RunModel(rm.RepairImage(), program, 1, faults, True, lat).plan(0b110, 0,
+                                                                        abort=ops + lat + 20)
+        raise AssertionError("results taken or not, the model must say it cannot tell")
+    except ModelAmbiguity:
+        pass
 
     # Abort while the marker returns: analyzed, nothing applied, no retest
     image = rm.RepairImage()

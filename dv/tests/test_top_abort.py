@@ -15,7 +15,8 @@ from model.march_model import (
     AF_INSTEAD, FAULT_DECODER, FAULT_STUCK0, FAULT_STUCK1, Element, Fault, data_bit, geometry,
     session_ops)
 from model.run_model import (
-    CUT, HELD, IRREPARABLE, MAYBE, NORMAL, RunModel, bank_outcome, minimum_covers)
+    CUT, HELD, IRREPARABLE, MAYBE, NORMAL, RETEST_AFTER, RunModel, bank_outcome,
+    minimum_covers)
 from slice_env import SliceEnv
 
 DATA_GROUPS = 16
@@ -67,6 +68,8 @@ CASES = [
     # Cycles after the first group's markers are back, the second group running
     Case("analysis_early_curlew", "analysis", 1),
     Case("analysis_late_godwit", "analysis", 23),
+    # Long after the first group's results were taken: spares applied, retest after the abort
+    Case("analysis_merged_bittern", "analysis", 600, repair=True),
 ]
 
 TWO_GROUPS = ("session", "analysis")
@@ -500,6 +503,23 @@ async def clean_run(env, rng, groups, avoid, problems, state):
     check_stray(env, mark, env.mon.cycle, windows or [], problems, "next run")
     await check_registers(env, model, polls, enable, state, "next run")
     await check_windows(env, Carried.image, groups, (0, 4), state, "next run")
+
+    # ABORT while idle completes normally and changes nothing
+    r = env.regs
+    before = [await env.read(offset) for offset in (r.STATUS_OFFSET, r.IRQ_STATUS_OFFSET,
+                                                    r.SUMMARY_OFFSET, r.CYCLES_OFFSET)]
+    err = await env.apb_write(r.CMD_OFFSET, r.CMD_ABORT)
+    taken = env.mon.apb[-1].cycle
+    await ClockCycles(env.dut.clk_i, 4)
+    stray = [req for req in env.mon.reqs
+             if req.cycle >= taken and (req.active or req.valid or req.eos or req.abort)]
+    if stray:
+        problems.append(f"ABORT while idle in cycle {taken}: request {stray[0]}")
+    after = [await env.read(offset) for offset in (r.STATUS_OFFSET, r.IRQ_STATUS_OFFSET,
+                                                   r.SUMMARY_OFFSET, r.CYCLES_OFFSET)]
+    if err or after != before:
+        problems.append(f"ABORT while idle: PSLVERR {err}, STATUS, IRQ_STATUS, SUMMARY and "
+                        f"CYCLES {[hex(v) for v in before]} before, {[hex(v) for v in after]} after")
     env.dut._log.info(f"next run: groups {groups}, outcomes "
                       f"{[name(Carried.image.macros[8 * g + s].outcome) for g in groups for s in range(8)]}")
 
@@ -580,9 +600,12 @@ async def abort_case(dut, case):
                         f"placed in {abort}")
     irq_at_abort = dut.irq_o.value
 
-    # A write while the markers are in flight is refused
+    # A write while the markers are in flight is refused, a second ABORT is not
     refused = await env.apb_write(r.GROUP_MASK_OFFSET, group_mask ^ 0x1)
     refused_at = env.mon.apb[-1].cycle
+    again = await env.apb_write(r.CMD_OFFSET, r.CMD_ABORT)
+    if again:
+        problems.append(f"second ABORT: PSLVERR {again}, expected 0")
     polls = await wait_done(env)
 
     # The run model from the same anchors
@@ -594,33 +617,33 @@ async def abort_case(dut, case):
         first = observed[0].ops[0].cycle
     model = RunModel(Carried.image, program, bg_mask, faults, case.repair, lat)
     model.plan(group_mask, first, abort, retest_starts)
-    fixed = [s for s in model.sessions if s.fate not in (HELD, MAYBE)]
-    fixed = [s for s in fixed if s.fate != "not_run"]
+    fixed = [s for s in model.sessions if s.fate in (NORMAL, CUT)]
+    extras = iter(observed[len(fixed):])
+    got = next(extras, None)
+    back = max((s.marker + lat for s in fixed if s.fate == CUT), default=None)
     seen = {}
     for index, session in enumerate(model.sessions):
-        if session.fate in (HELD, MAYBE):
-            extra = observed[len(fixed):]
-            if extra and extra[0].group == session.group:
-                got = extra[0]
-                start = got.first_cycle if got.ops else None
-                seen[index] = (start, len(got.ops),
-                               got.marker.cycle if got.marker else None)
-                stopper = [s for s in fixed if s.fate == CUT]
-                begun = got.first_cycle
-                if session.fate == HELD and (got.ops or begun != abort + 2):
-                    problems.append(f"group {session.group}: started behind the last operation "
-                                    f"in cycle {abort + 1}, so its abort marker is due alone in "
-                                    f"cycle {abort + 2}; seen {len(got.ops)} operations from "
-                                    f"cycle {begun}")
-                elif stopper and begun <= stopper[-1].marker + lat:
-                    problems.append(f"group {session.group}: first request in cycle {begun}, "
-                                    f"before the abort marker was back in cycle "
-                                    f"{stopper[-1].marker + lat}")
-                elif begun < abort + 2:
-                    problems.append(f"group {session.group}: first request in cycle {begun}, "
-                                    f"before the abort marker's cycle {abort + 2}")
-            else:
-                seen[index] = None
+        if session.fate not in (HELD, MAYBE, RETEST_AFTER):
+            continue
+        if got is None or got.group != session.group:
+            seen[index] = None
+            continue
+        begun = got.first_cycle
+        seen[index] = (begun if got.ops else None, len(got.ops),
+                       got.marker.cycle if got.marker else None)
+        if session.fate == HELD and (got.ops or begun != abort + 2):
+            problems.append(f"group {session.group}: started behind the last operation in cycle "
+                            f"{abort + 1}, so its abort marker is due alone in cycle "
+                            f"{abort + 2}; seen {len(got.ops)} operations from cycle {begun}")
+        elif back is not None and begun <= back:
+            problems.append(f"group {session.group}: first request in cycle {begun}, before the "
+                            f"abort marker was back in cycle {back}")
+        elif begun < abort + 2:
+            problems.append(f"group {session.group}: first request in cycle {begun}, before the "
+                            f"abort marker's cycle {abort + 2}")
+        if got.marker is not None and got.marker.abort:
+            back = got.marker.cycle + lat
+        got = next(extras, None)
     problems += model.settle(seen)
     dut._log.info(f"{case.name}: first op {first}, ABORT in {access}, retests {retest_starts}, "
                   f"model {[(s.group, s.fate, s.start, s.issued, s.marker) for s in model.sessions]}, "
