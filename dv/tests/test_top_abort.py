@@ -20,8 +20,7 @@ from model.run_model import (
 from slice_env import SliceEnv
 
 DATA_GROUPS = 16
-ROWS = 256
-IOS = 144
+TAG_GROUP = 16
 FAULT_ENTRIES = 8
 RUN_TIMEOUT = 200_000
 
@@ -35,6 +34,7 @@ class Case:
     placement: str
     detail: int = 0
     repair: bool = False
+    tag: bool = False
 
 
 CASES = [
@@ -46,6 +46,7 @@ CASES = [
     Case("inside_element_otter", "inside"),
     Case("inside_element_lynx", "inside", repair=True),
     Case("inside_element_wren", "inside"),
+    Case("inside_element_tag_puffin", "inside", tag=True),
     # Last operation issued relative to the first operation of the next element
     Case("element_last_op_ibis", "element", 0),
     Case("element_first_op_crane", "element", 1),
@@ -186,11 +187,12 @@ def first_read(program):
     return 0
 
 
-def fault_map(rng, kind, program, bg):
+def fault_map(rng, kind, program, bg, group):
     """Cells of one macro: a row pair, an I/O pair, both, a must-repair word or decoders."""
+    words, bits, _ = geometry(group)
     inverse = first_read(program)
-    rows = rng.sample(range(ROWS - 8), 3)
-    ios = rng.sample(range(IOS), 8)
+    rows = rng.sample(range(words // 4 - 8), 3)
+    ios = rng.sample(range(bits), 8)
 
     def cell(row, io, mux):
         addr = 4 * row + mux
@@ -206,7 +208,7 @@ def fault_map(rng, kind, program, bg):
         mux = rng.randrange(4)
         faults += [cell(rows[0], io, mux) for io in ios[:5]]
     if kind == "decoder":
-        base = rng.randrange(0, ROWS - 20, 2)
+        base = rng.randrange(0, words // 4 - 20, 2)
         faults += [Fault(FAULT_DECODER, base + 3 * k, 0, base + 3 * k + 1, 0, AF_INSTEAD)
                    for k in range(5)]
     return faults
@@ -245,7 +247,7 @@ def choose_faults(rng, groups, program, bg_mask, image, repair, share=0.6, least
             if macro in faults:
                 continue
             kind = rng.choice(["row", "row", "io", "both", "must", "decoder"])
-            entries = fault_map(rng, kind, program, bg)
+            entries = fault_map(rng, kind, program, bg, group)
             outcome, reports = dry_outcome(group, program, bg_mask, entries, image, macro)
             if repair and outcome.status not in IRREPARABLE:
                 points = {(rep.row, io) for rep in reports.values()
@@ -273,7 +275,7 @@ def in_flight_faults(rng, faults, group, ops, issued, latency, slots=2):
             continue
         op = ops[rng.choice(reads)]
         row, mux = op.addr >> 2, op.addr & 3
-        entries.append(stuck(row, rng.randrange(IOS), mux,
+        entries.append(stuck(row, rng.randrange(geometry(group)[1]), mux,
                              1 - data_bit(op.bg, op.addr, op.inverse)))
         chosen.append(macro)
     return chosen
@@ -543,6 +545,8 @@ async def abort_case(dut, case):
     # Groups, program and faults
     count = 2 if case.placement in TWO_GROUPS else 1
     groups = sorted(rng.sample(range(DATA_GROUPS), count))
+    if case.tag:
+        groups = [TAG_GROUP]
     group_mask = sum(1 << g for g in groups)
     ops_per_word = 2 if case.placement in TWO_GROUPS or case.placement == "background" \
         else rng.choice([2, 3])
