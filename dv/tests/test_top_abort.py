@@ -95,17 +95,19 @@ def name(code):
 # -----------------------------------------------------------------------------
 # Exact-cycle APB writes
 # -----------------------------------------------------------------------------
-async def timed_write(env, offset, data):
-    """APB write whose setup phase is the present cycle; returns (access cycle, PSLVERR).
+async def timed_access(env, write, offset, data=0):
+    """APB transfer whose setup phase is the present cycle.
 
-    The access cycle is the first cycle of the access phase, in which the
-    write is performed, whether or not the slave adds wait states. The bus
-    host adds its own phase alignment, so the write is driven on the pins
-    here. Call at a falling edge with the host idle.
+    Returns (access cycle, PSLVERR, read data, irq_o). The access cycle is
+    the first cycle of the access phase, in which the access is performed
+    whether or not the slave adds a wait state, and irq_o is sampled in that
+    cycle so that it matches the register values read. The bus host adds its
+    own phase alignment, so the transfer is driven on the pins here. Call at
+    a falling edge with the host idle.
     """
     dut = env.dut
     dut.apb_psel.value = 1
-    dut.apb_pwrite.value = 1
+    dut.apb_pwrite.value = write
     dut.apb_paddr.value = offset
     dut.apb_pwdata.value = data
     dut.apb_pstrb.value = 0xF
@@ -113,6 +115,8 @@ async def timed_write(env, offset, data):
     await FallingEdge(dut.clk_i)
     dut.apb_penable.value = 1
     access = env.mon.cycle
+    irq = dut.irq_o.value
+    irq = int(irq) if irq.is_resolvable else -1
     while True:
         await Timer(1, unit="ps")
         if str(dut.apb_pready.value) == "1":
@@ -120,10 +124,18 @@ async def timed_write(env, offset, data):
         await FallingEdge(dut.clk_i)
     err = dut.apb_pslverr.value
     err = int(err) if err.is_resolvable else -1
+    rdata = dut.apb_prdata.value
+    rdata = rdata.to_unsigned() if rdata.is_resolvable else None
     await FallingEdge(dut.clk_i)
     dut.apb_psel.value = 0
     dut.apb_penable.value = 0
     dut.apb_pwrite.value = 0
+    return access, err, rdata, irq
+
+
+async def timed_write(env, offset, data):
+    """APB write driven on the pins; returns (access cycle, PSLVERR)."""
+    access, err, _, _ = await timed_access(env, 1, offset, data)
     return access, err
 
 
@@ -411,14 +423,14 @@ async def check_windows(env, image, groups, words, problems, what):
 async def wait_done(env, limit=RUN_TIMEOUT):
     """Poll STATUS until BUSY clears; returns [(cycle, STATUS, irq_o)] of every read."""
     polls = []
+    await FallingEdge(env.dut.clk_i)
     while True:
-        status, _ = await env.apb_read(env.regs.STATUS_OFFSET)
-        irq = env.dut.irq_o.value
-        polls.append((env.mon.apb[-1].cycle, status, int(irq) if irq.is_resolvable else -1))
+        cycle, _, status, irq = await timed_access(env, 0, env.regs.STATUS_OFFSET)
+        polls.append((cycle, status, irq))
         if status is None or not status & env.regs.STATUS_BUSY:
             return polls
         assert len(polls) < limit // 4, "BUSY still set"
-        await ClockCycles(env.dut.clk_i, 2)
+        await FallingEdge(env.dut.clk_i)
 
 
 async def check_registers(env, model, polls, enable, problems, what):
