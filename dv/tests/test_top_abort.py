@@ -92,6 +92,10 @@ def name(code):
     return STATUS_NAMES.get(code, str(code))
 
 
+def hex_or_x(value):
+    return "X" if value is None else f"0x{value:08x}"
+
+
 # -----------------------------------------------------------------------------
 # Exact-cycle APB writes
 # -----------------------------------------------------------------------------
@@ -439,13 +443,17 @@ async def check_registers(env, model, polls, enable, problems, what):
     last_back = model.last_return()
     for cycle, status, irq in polls[:-1]:
         if status is None or status & r.STATUS_DONE:
-            problems.append(f"{what}: STATUS 0x{status} in cycle {cycle} while busy")
+            problems.append(f"{what}: STATUS {hex_or_x(status)} in cycle {cycle} while busy")
         if irq != 0:
             problems.append(f"{what}: irq_o {irq} in cycle {cycle} while busy")
-    cycle, status, _ = polls[-1]
+    cycle, status, irq = polls[-1]
     if last_back is not None and cycle <= last_back:
         problems.append(f"{what}: BUSY clear in cycle {cycle}, the last marker is back in "
                         f"cycle {last_back}")
+    want_irq = int(bool(model.irq_status() & enable))
+    if status is None or not status & r.STATUS_DONE or irq != want_irq:
+        problems.append(f"{what}: STATUS {hex_or_x(status)} and irq_o {irq} in cycle {cycle}, "
+                        f"the first read with BUSY clear, expected DONE set and irq_o {want_irq}")
     group = model.last_group(Carried.group)
     want = r.STATUS_IMAGE_VALID | r.STATUS_DONE
     want |= r.STATUS_ABORTED if model.aborted() else 0
@@ -462,7 +470,6 @@ async def check_registers(env, model, polls, enable, problems, what):
     if irq_status != model.irq_status():
         problems.append(f"{what}: IRQ_STATUS 0x{irq_status:x}, model 0x{model.irq_status():x}")
     irq = env.dut.irq_o.value
-    want_irq = int(bool(model.irq_status() & enable))
     if not irq.is_resolvable or int(irq) != want_irq:
         problems.append(f"{what}: irq_o {irq} with IRQ_ENABLE 0x{enable:x}, model {want_irq}")
     summary = await env.read(r.SUMMARY_OFFSET)
@@ -533,9 +540,10 @@ async def clean_run(env, rng, groups, avoid, problems, state):
                                                    r.SUMMARY_OFFSET, r.CYCLES_OFFSET)]
     if err or after != before:
         problems.append(f"ABORT while idle: PSLVERR {err}, STATUS, IRQ_STATUS, SUMMARY and "
-                        f"CYCLES {[hex(v) for v in before]} before, {[hex(v) for v in after]} after")
-    env.dut._log.info(f"next run: groups {groups}, outcomes "
-                      f"{[name(Carried.image.macros[8 * g + s].outcome) for g in groups for s in range(8)]}")
+                        f"CYCLES {[hex(v) for v in before]} before, "
+                        f"{[hex(v) for v in after]} after")
+    outcomes = [name(Carried.image.macros[8 * g + s].outcome) for g in groups for s in range(8)]
+    env.dut._log.info(f"next run: groups {groups}, outcomes {outcomes}")
 
 
 async def abort_case(dut, case):
@@ -661,9 +669,11 @@ async def abort_case(dut, case):
             back = got.marker.cycle + lat
         got = next(extras, None)
     problems += model.settle(seen)
+    planned = [(s.group, s.fate, s.start, s.issued, s.marker) for s in model.sessions]
+    found = [(s.group, s.first_cycle, len(s.ops), s.marker.cycle if s.marker else None)
+             for s in observed]
     dut._log.info(f"{case.name}: first op {first}, ABORT in {access}, retests {retest_starts}, "
-                  f"model {[(s.group, s.fate, s.start, s.issued, s.marker) for s in model.sessions]}, "
-                  f"seen {[(s.group, s.first_cycle, len(s.ops), s.marker.cycle if s.marker else None) for s in observed]}")
+                  f"model {planned}, seen {found}")
 
     # Test path, busy and done, registers and windows
     windows = check_sessions(env, model, observed, problems, "aborted run")
