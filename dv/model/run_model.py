@@ -63,10 +63,10 @@ NOT_RUN = "not_run"
 
 RUNNING, AFTER_CUT, STOPPED = range(3)
 
-# The analysis ends within 160 cycles of the last compare (section 5.5) and
-# the merge is the only repair command left in a run's last session, so its
-# results are taken well within this many cycles of the markers' return
-RESULTS_TAKEN = 400
+# A session complete before the abort gets its new spares only when its
+# markers were on fail_i at least this many cycles before the ABORT write was
+# performed
+SPARES_LEAD = 3
 
 # Interrupt and summary bits, as in the register header
 IRQ_DONE = 1 << 0
@@ -292,7 +292,7 @@ class RunModel:
                 self._issue(session, session.length)
                 if session.start is not None:
                     session.marker = session.last
-                if self._analyze(session, self._applies(session, retest_starts)):
+                if self._analyze(session, self._applies(session)):
                     retests.append(group)
             elif session.fate == CUT:
                 self._issue(session, abort - session.start + ABORT_DELAY)
@@ -303,28 +303,18 @@ class RunModel:
             previous = session
         return self.sessions
 
-    def _applies(self, session, retest_starts):
+    def _applies(self, session):
         """Whether a normal session's new spares are applied.
 
-        After an abort they are applied only when the repair unit had taken
-        the session's results when the ``ABORT`` write was performed. The
-        results are in within :data:`RESULTS_TAKEN` cycles of the last
-        compare, so the abort decides only outside that window, or when a
-        retest of the run was seen to start before it.
+        After an abort they are applied only when the session's markers were
+        on ``fail_i`` :data:`SPARES_LEAD` or more cycles before the cycle in
+        which the ``ABORT`` write was performed.
         """
-        abort = self.abort
         if not self.repair:
             return False
-        if abort is None:
+        if self.abort is None:
             return True
-        compare = session.last + self.latency
-        if compare > abort:
-            return False
-        if retest_starts or abort >= compare + RESULTS_TAKEN:
-            return True
-        raise ModelAmbiguity(
-            f"group {session.group}: markers back in cycle {compare}, {abort - compare} cycles "
-            "before the abort, so whether its results were taken is open")
+        return session.last + self.latency <= self.abort - SPARES_LEAD
 
     def _mark_aborted(self, session):
         for slot in range(NUM_SLOTS):
@@ -500,12 +490,14 @@ def _selfcheck():
     assert image.macros[8].outcome == NO_FAULT and image.macros[16].outcome == ABORTED
     assert model.cycles(0) == ops + lat and model.last_group(0) == 1
     assert model.summary() == SUMMARY_FAULT | SUMMARY_REPAIRED | (1 << SUMMARY_RETESTS_SHIFT)
-    try:
-        RunModel(rm.RepairImage(), program, 1, faults, True, lat).plan(0b110, 0,
-                                                                        abort=ops + lat + 20)
-        raise AssertionError("results taken or not, the model must say it cannot tell")
-    except ModelAmbiguity:
-        pass
+
+    # Markers back three cycles before the abort: spares and a retest, two: neither
+    for lead, fates in ((3, [NORMAL, CUT, RETEST_AFTER]), (2, [NORMAL, CUT])):
+        image = rm.RepairImage()
+        model = RunModel(image, program, 1, faults, True, lat)
+        sessions = model.plan(0b110, 0, abort=ops - 1 + lat + lead)
+        assert [s.fate for s in sessions] == fates
+        assert image.macros[8].rows[0].en == (lead == 3)
 
     # Abort while the marker returns: analyzed, nothing applied, no retest
     image = rm.RepairImage()

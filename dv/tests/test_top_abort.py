@@ -69,7 +69,10 @@ CASES = [
     # Cycles after the first group's markers are back, the second group running
     Case("analysis_early_curlew", "analysis", 1),
     Case("analysis_late_godwit", "analysis", 23),
-    # Long after the first group's results were taken: spares applied, retest after the abort
+    # With repair: the first group's spares and its retest after the abort from three
+    # cycles between its markers' return and the ABORT on, none at two
+    Case("analysis_no_spares_grebe", "analysis", 2, repair=True),
+    Case("analysis_spares_rail", "analysis", 3, repair=True),
     Case("analysis_merged_bittern", "analysis", 600, repair=True),
 ]
 
