@@ -13,9 +13,10 @@ start, and the sessions of mask groups follow each other with no idle cycle.
 A retest starts once its group's merge and chain update are done, which the
 specification does not time, so the testbench hands in the start it saw.
 
-An ``ABORT`` whose access phase is in cycle ``A`` puts the abort marker on the
-request in ``A + 2``, so the session in the engine issues its last operation
-in ``A + 1``. The fates of the sessions are the following.
+An ``ABORT`` write performed in cycle ``A``, the first cycle of its access
+phase, puts the abort marker on the request in ``A + 2``, so the session in
+the engine issues its last operation in ``A + 1``. The fates of the sessions
+are the following.
 
 ============  =================================================================
 Fate          Meaning
@@ -231,8 +232,8 @@ class RunModel:
         """Sessions of the run and their fates.
 
         ``first`` is the cycle of the run's first operation, None when the
-        abort came before it. ``abort`` is the cycle of the ``ABORT`` access
-        phase. ``retest_starts`` lists the first-operation cycles seen for
+        abort came before it. ``abort`` is the cycle in which the ``ABORT``
+        write is performed. ``retest_starts`` lists the first-operation cycles seen for
         retest sessions, in order. Held and maybe sessions are settled later
         with :meth:`settle`.
         """
