@@ -541,8 +541,10 @@ progress has finished. The macros of the aborted group get the outcome
 ``ABORTED``. A session of another group whose marker returned before the abort
 is analyzed and its outcomes are recorded, but no spares are applied after an
 abort. A session that was prepared but had not reached the engine is started
-after the abort marker has returned and is aborted at its first operation, so
-its collection bank is closed and its group also gets ``ABORTED``.
+after the abort marker has returned and is aborted in the cycle it starts. It
+issues no operation, and its only request is an abort marker for its group,
+which closes its collection bank, so its group also gets ``ABORTED``. Because
+it has no first operation, ``STATUS.GROUP`` and ``CYCLES`` keep their values.
 ``STATUS.ABORTED`` is set, and ``PASS`` stays clear. An abort during
 ``FUSE_LOAD`` or ``FUSE_PROGRAM`` takes effect when that command has run to its
 end. An abort during the boot sequence ends it with ``bisr_done_o`` set,

@@ -87,8 +87,7 @@ module bgw_sched
     AbortPulse      = 3'd1,
     AbortSettle     = 3'd2,
     AbortCleanStart = 3'd3,
-    AbortCleanRun   = 3'd4,
-    AbortDrain      = 3'd5
+    AbortDrain      = 3'd4
   } abort_e;
 
   typedef enum logic [1:0] {
@@ -282,7 +281,12 @@ module bgw_sched
                      && (req_cnt_q == ret_cnt_q) && !prepare_busy;
   assign abort_run = cmd_abort_i && busy_o && !abort_q && ((mode_q == ModeRun) || boot_to_run);
 
-  assign abort_o = (abort_state_q == AbortPulse) && live_now;
+  logic clean_fire;
+
+  // A leftover session is aborted in the cycle the engine takes it, so the
+  // engine issues none of its operations
+  assign clean_fire = (abort_state_q == AbortCleanStart) && start_fire;
+  assign abort_o    = ((abort_state_q == AbortPulse) && live_now) || clean_fire;
 
   // ---------------------------------------------------------------------------
   // End of a command
@@ -373,12 +377,8 @@ module bgw_sched
         end
         AbortCleanStart: begin
           if (start_fire) begin
-            abort_state_q <= AbortCleanRun;
-          end
-        end
-        AbortCleanRun: begin
-          if (first_op_i) begin
-            abort_state_q <= AbortPulse;
+            abort_state_q <= AbortSettle;
+            settle_q      <= SettleW'(SettleCycles);
           end
         end
         default: ;
@@ -392,8 +392,8 @@ module bgw_sched
   logic clean_enter;
 
   // A prepared session that never reached the engine still holds an open
-  // collection bank. It is started and aborted at its first operation, so
-  // that its marker closes that bank before the block goes idle.
+  // collection bank. It is started and aborted in the same cycle, so that
+  // its abort marker closes that bank before the block goes idle.
   assign clean_enter = (abort_state_q == AbortSettle) && (settle_q == '0) && settled
                     && (prep_cnt_q != '0);
 
@@ -656,7 +656,9 @@ module bgw_sched
               start_valid_o && !start_ready_i && !abort_run |=> start_valid_o && $stable
               (start_group_o), clk_i, rst_ni)
   `BGW_ASSERT(a_abort_pulse, abort_o |=> !abort_o, clk_i, rst_ni)
-  `BGW_ASSERT(a_abort_no_start, abort_o |-> !start_valid_o, clk_i, rst_ni)
+  `BGW_ASSERT(a_abort_no_start, abort_o && start_valid_o |-> clean_fire, clk_i, rst_ni)
+  `BGW_ASSERT(a_clean_no_op, clean_fire |=> req_marker_i && !first_op_i, clk_i, rst_ni)
+  `BGW_ASSERT(a_clean_engine_idle, clean_fire |-> !march_busy_i && !req_active_i, clk_i, rst_ni)
   `BGW_ASSERT(a_rep_held,
               rep_cmd_valid_o && !rep_cmd_ready_i && !rep_done_i |=> rep_cmd_valid_o && $stable
               (rep_cmd_o) && $stable(rep_group_o) && $stable(rep_apply_o), clk_i, rst_ni)

@@ -142,9 +142,11 @@ on ``test_req_i`` has returned on ``eos_i`` and no ``Prepare`` is in flight.
 
 A session that was prepared but never reached the engine still holds an open
 collection bank, and only a marker can close it. The scheduler starts that
-session and pulses ``abort_o`` in the cycle after its first operation is seen,
-so its abort marker frees the bank. With ``bgw_march`` as built, such a
-session issues two operations of its first element.
+session and pulses ``abort_o`` in the cycle the engine takes the start. The
+engine counts a start taken in the abort cycle as taken before the abort, so
+the session issues no operation and its abort marker, in the next cycle,
+frees the bank. Each such session is followed by the same settling wait as the
+first abort, so a second leftover session is handled the same way.
 
 Every session closed by an abort marker gets ``Abort(g)``, and every session
 closed normally gets ``Merge(g)`` with ``apply`` clear. A ``Merge`` already in

@@ -684,9 +684,11 @@ async def test_abort_mid_session(dut):
     started = [g for _, g in env.sessions]
     assert started[0] == 4
     assert 8 not in started
-    # The dropped start of group 5 is run and aborted at once to close its bank
+    # The dropped start of group 5 is aborted in the cycle the engine takes it,
+    # so it issues no operation and its abort marker closes its bank
     assert started[-1] == 5
-    assert 1 <= env.op_counts[-1] <= 2, env.op_counts
+    assert all(g != 5 for _, g in env.first_ops), env.first_ops
+    assert env.markers[-1] == (env.sessions[-1][0] + 1, 5, 1), env.markers
     check_env(env)
 
 
