@@ -92,6 +92,15 @@ Port                   Dir   Width  Description
 The parameter ``IdCode`` (32 bits, bit 0 set) is the value of the TAP's IDCODE
 register and is set by the integrator.
 
+Every APB output is driven from a register. The request is registered in the
+setup phase, the access is performed in the first cycle of the access phase,
+and the transfer completes in the next cycle with ``pready_o`` high. Every
+transfer therefore has exactly one wait state, except a repair window read
+(section 6.7) and a transfer that is open when the core reset ends (section
+3.2). ``prdata_o`` then holds the value that the register had in the cycle the
+access was performed. ``prdata_o`` is zero for a write, for an access with
+``PSLVERR`` and in every cycle in which ``pready_o`` is low.
+
 3 Clocks and resets
 ===================
 
@@ -119,10 +128,13 @@ before the release of ``rst_ni`` completes with an error, and one raised six
 or more core cycles after the release is performed normally. In between,
 either outcome can occur, and the TAP and the core always agree on it.
 
-The first APB access after a core reset completes normally. With
-``boot_en_i`` high at the release of the core reset, the block is busy from
-the first cycle, so a write to a protected register in that cycle completes
-with ``PSLVERR`` (section 6.3).
+The first APB access after a core reset completes normally. A transfer that
+is open when the reset ends is registered in the first cycle after it,
+performed in the second, even when it was already performed before the reset,
+and completes in the third. With ``boot_en_i`` high at the release of the core
+reset, the block is busy from the first cycle, so a write to a protected
+register whose setup or access phase falls in that cycle completes with
+``PSLVERR`` (section 6.3).
 
 3.3 TAP reset alone
 -------------------
@@ -269,8 +281,8 @@ When the engine is idle, a session's first operation is on ``test_req_o`` in
 the cycle after the scheduler starts it. A session started while another runs
 begins in the cycle after the running session's last operation, so consecutive
 groups of a run whose chains are in step follow each other with no idle cycle.
-The abort marker is on ``test_req_o`` two cycles after the access phase of the
-``ABORT`` write.
+The abort marker is on ``test_req_o`` two cycles after the cycle in which the
+``ABORT`` write is performed, which is the cycle after the write completes.
 
 5.2 Session length
 ------------------
@@ -566,7 +578,7 @@ A window read waits while the repair unit holds the image, and completes within
 An APB access and a TAP access that reach the register file in the same cycle
 are served APB first and TAP in the next cycle, each with its own response, so
 a TAP write to the same register lands last. A TAP access is performed in a
-cycle with no APB access phase. The window is addressed by macro
+cycle in which no APB access is performed. The window is addressed by macro
 number, so the two ports share no index state.
 
 6.9 Boot sequence

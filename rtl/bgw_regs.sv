@@ -179,18 +179,28 @@ module bgw_regs
   // ---------------------------------------------------------------------------
   // Port selection
   // ---------------------------------------------------------------------------
-  // APB owns every cycle of its access phase. The TAP is served in a cycle
-  // without one, and not in the cycle that carries its own response, because
-  // its request is still high then.
-  typedef enum logic [1:0] {
-    WinIdle = 2'd0,
-    WinBusy = 2'd1,
-    WinHeld = 2'd2
+  // The APB request is registered in its setup phase, performed in the first
+  // cycle of its access phase and answered from registers in the next, so no
+  // APB input reaches logic beyond a register. The TAP is served in a cycle in
+  // which APB performs nothing, and not in the cycle that carries its own
+  // response, because its request is still high then.
+  typedef enum logic {
+    WinIdle = 1'b0,
+    WinBusy = 1'b1
   } win_e;
 
   win_e                        win_state_q;
   logic                        win_tap_q;
   bgw_reg_rsp_t                tap_rsp_q;
+  logic                        apb_req_q;
+  logic                        apb_write_q;
+  logic         [RegAddrW-1:0] apb_addr_q;
+  logic         [RegDataW-1:0] apb_wdata_q;
+  logic                        apb_strb_ok_q;
+  logic                        apb_wait_q;
+  logic                        pready_q;
+  logic                        pslverr_q;
+  logic         [RegDataW-1:0] prdata_q;
 
   logic                        apb_access;
   logic                        tap_in_window;
@@ -201,15 +211,15 @@ module bgw_regs
   logic         [RegDataW-1:0] acc_wdata;
   logic                        acc_strb_ok;
 
-  assign apb_access    = psel_i && penable_i;
+  assign apb_access    = apb_req_q;
   assign tap_in_window = (win_state_q == WinBusy) && win_tap_q;
   assign tap_serve     = tap_req_i.valid && !apb_access && !tap_rsp_q.ready && !tap_in_window;
 
   assign acc_valid     = apb_access || tap_serve;
-  assign acc_write     = apb_access ? pwrite_i : tap_req_i.write;
-  assign acc_addr      = apb_access ? paddr_i : tap_req_i.addr;
-  assign acc_wdata     = apb_access ? pwdata_i : tap_req_i.wdata;
-  assign acc_strb_ok   = !apb_access || (pstrb_i == '1);
+  assign acc_write     = apb_access ? apb_write_q : tap_req_i.write;
+  assign acc_addr      = apb_access ? apb_addr_q : tap_req_i.addr;
+  assign acc_wdata     = apb_access ? apb_wdata_q : tap_req_i.wdata;
+  assign acc_strb_ok   = !apb_access || apb_strb_ok_q;
 
   // ---------------------------------------------------------------------------
   // Address decode
@@ -454,82 +464,49 @@ module bgw_regs
     status_word[StGroupLo+:GroupW] = group;
   end
 
-  // The read word is decoded twice, from the shared access address and
-  // straight from paddr_i for prdata_o, to keep psel_i and penable_i off the
-  // address path of an APB read. In the access phase both addresses are equal.
-  localparam int unsigned ReadPorts = 2;
-  localparam int unsigned ReadAcc = 0;
-  localparam int unsigned ReadApb = 1;
-
-  logic [ReadPorts-1:0][RegAddrW-1:0] read_addr;
-  logic [ReadPorts-1:0][RegDataW-1:0] read_word;
-  logic [ReadPorts-1:0]               read_mapped;
-  logic [ReadPorts-1:0]               read_win;
-
-  assign read_addr[ReadAcc] = acc_addr;
-  assign read_addr[ReadApb] = paddr_i;
-
   always_comb begin
-    for (int p = 0; p < ReadPorts; p++) begin
-      logic [RegAddrW-1:0] addr;
-      logic                addr_aligned;
-      logic                addr_elem;
-      logic [ElemIdxW-1:0] addr_index;
-      addr = read_addr[p];
-      addr_aligned = addr[ByteW-1:0] == '0;
-      addr_index = addr[ElemHi-1:ElemLo];
-      addr_elem = addr_aligned && (addr[RegAddrW-1:ElemHi] == OffElem[RegAddrW-1:ElemHi]);
-      read_win[p]    = addr_aligned && addr[WinBit] &&
-                       (addr[WinBit-1:WinMacroLo] <= MacroW'(NumMacros - 1));
-      read_mapped[p] = (addr == OffId) || (addr == OffCtrl) || (addr == OffCmd)
-                    || (addr == OffStatus) || (addr == OffError) || (addr == OffGroupMask)
-                    || (addr == OffBgMask) || (addr == OffProgLen) || (addr == OffCycles)
-                    || (addr == OffIrqStatus) || (addr == OffIrqEnable) || (addr == OffSummary)
-                    || addr_elem || read_win[p];
-
-      read_word[p] = '0;
-      unique case (1'b1)
-        addr == OffId:        read_word[p] = IdValue;
-        addr == OffCtrl:      read_word[p][0] = repair_en_q;
-        addr == OffStatus:    read_word[p] = status_word;
-        addr == OffError: begin
-          read_word[p][ErrCodeW-1:0]              = err_code;
-          read_word[p][ErrEntryLo+:FuseEntryIdxW] = err_entry;
-        end
-        addr == OffGroupMask: read_word[p][NumGroups-1:0] = group_mask_q;
-        addr == OffBgMask:    read_word[p][NumBgs-1:0] = bg_mask_q;
-        addr == OffProgLen:   read_word[p][ElemIdxW-1:0] = prog_len_q;
-        addr == OffCycles:    read_word[p] = cycles;
-        addr == OffIrqStatus: read_word[p][NumIrqs-1:0] = irq_status_q;
-        addr == OffIrqEnable: read_word[p][NumIrqs-1:0] = irq_enable_q;
-        addr == OffSummary: begin
-          read_word[p][SumFault]                 = sum_fault;
-          read_word[p][SumRepaired]              = sum_repaired;
-          read_word[p][SumIrrep]                 = sum_irreparable;
-          read_word[p][SumRetestsLo+:RetestSatW] = sum_retests;
-        end
-        addr_elem: begin
-          read_word[p][ElemCtrlW-1:0]       = elem_q[addr_index][ElemCtrlW-1:0];
-          read_word[p][ElemOpsLo+:ElemOpsW] = elem_q[addr_index].ops;
-        end
-        default:              read_word[p] = '0;
-      endcase
-    end
+    rd_data = '0;
+    unique case (1'b1)
+      sel_id:         rd_data = IdValue;
+      sel_ctrl:       rd_data[0] = repair_en_q;
+      sel_status:     rd_data = status_word;
+      sel_error: begin
+        rd_data[ErrCodeW-1:0]              = err_code;
+        rd_data[ErrEntryLo+:FuseEntryIdxW] = err_entry;
+      end
+      sel_group_mask: rd_data[NumGroups-1:0] = group_mask_q;
+      sel_bg_mask:    rd_data[NumBgs-1:0] = bg_mask_q;
+      sel_prog_len:   rd_data[ElemIdxW-1:0] = prog_len_q;
+      sel_cycles:     rd_data = cycles;
+      sel_irq_status: rd_data[NumIrqs-1:0] = irq_status_q;
+      sel_irq_enable: rd_data[NumIrqs-1:0] = irq_enable_q;
+      sel_summary: begin
+        rd_data[SumFault]                 = sum_fault;
+        rd_data[SumRepaired]              = sum_repaired;
+        rd_data[SumIrrep]                 = sum_irreparable;
+        rd_data[SumRetestsLo+:RetestSatW] = sum_retests;
+      end
+      sel_elem: begin
+        rd_data[ElemCtrlW-1:0]       = elem_q[elem_index][ElemCtrlW-1:0];
+        rd_data[ElemOpsLo+:ElemOpsW] = elem_q[elem_index].ops;
+      end
+      default:        rd_data = '0;
+    endcase
   end
-
-  assign rd_data = read_word[ReadAcc];
 
   // ---------------------------------------------------------------------------
   // Repair window
   // ---------------------------------------------------------------------------
-  // One request at a time. A TAP read is answered as soon as its data is in,
-  // while an APB read holds the data until its access phase completes.
+  // One request at a time. An APB window read that finds a TAP read in
+  // progress is retried in every cycle of its access phase until the window
+  // is free.
   logic                win_start;
   logic [  MacroW-1:0] win_macro_q;
   logic [WinWordW-1:0] win_word_q;
-  logic [RegDataW-1:0] win_data_q;
+  logic                win_done;
 
   assign win_start = acc_valid && acc_win_read && (win_state_q == WinIdle);
+  assign win_done  = (win_state_q == WinBusy) && win_ack_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -537,30 +514,15 @@ module bgw_regs
       win_tap_q   <= 1'b0;
       win_macro_q <= '0;
       win_word_q  <= '0;
-      win_data_q  <= '0;
     end else begin
-      unique case (win_state_q)
-        WinIdle: begin
-          if (win_start) begin
-            win_state_q <= WinBusy;
-            win_tap_q   <= !apb_access;
-            win_macro_q <= acc_macro;
-            win_word_q  <= acc_word;
-          end
-        end
-        WinBusy: begin
-          if (win_ack_i) begin
-            win_state_q <= win_tap_q ? WinIdle : WinHeld;
-            win_data_q  <= win_rdata_i;
-          end
-        end
-        WinHeld: begin
-          if (apb_access) begin
-            win_state_q <= WinIdle;
-          end
-        end
-        default: win_state_q <= WinIdle;
-      endcase
+      if (win_start) begin
+        win_state_q <= WinBusy;
+        win_tap_q   <= !apb_access;
+        win_macro_q <= acc_macro;
+        win_word_q  <= acc_word;
+      end else if (win_done) begin
+        win_state_q <= WinIdle;
+      end
     end
   end
 
@@ -571,22 +533,64 @@ module bgw_regs
   // ---------------------------------------------------------------------------
   // APB response
   // ---------------------------------------------------------------------------
-  // Ready is gated with the synchronized reset so that no transfer completes
-  // while the core is in reset.
-  logic apb_done;
+  // An access phase whose setup phase fell in the core reset is registered
+  // in its first cycle, so it takes one more wait state. The reset clears
+  // pready_q at once, so no transfer completes while the core is in reset.
+  logic apb_capture;
+  logic apb_fire;
+  logic apb_win_done;
 
-  assign apb_done  = apb_access && (!acc_win_read || (win_state_q == WinHeld));
-  assign pready_o  = rst_ni && apb_done;
-  assign pslverr_o = pready_o && acc_err;
+  assign apb_capture  = psel_i && !apb_req_q && !apb_wait_q && !pready_q;
+  assign apb_fire     = apb_access && acc_fire;
+  assign apb_win_done = win_done && !win_tap_q;
 
-  // Read data from the APB decode, equal to the shared one in the access phase
-  logic apb_read_win;
-  logic apb_read_ok;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      apb_req_q     <= 1'b0;
+      apb_write_q   <= 1'b0;
+      apb_addr_q    <= '0;
+      apb_wdata_q   <= '0;
+      apb_strb_ok_q <= 1'b0;
+    end else begin
+      if (apb_capture) begin
+        apb_req_q     <= 1'b1;
+        apb_write_q   <= pwrite_i;
+        apb_addr_q    <= paddr_i;
+        apb_wdata_q   <= pwdata_i;
+        apb_strb_ok_q <= pstrb_i == '1;
+      end else if (apb_fire || (apb_access && win_start)) begin
+        apb_req_q <= 1'b0;
+      end
+    end
+  end
 
-  assign apb_read_win = !pwrite_i && read_win[ReadApb];
-  assign apb_read_ok  = apb_access && !pwrite_i && read_mapped[ReadApb] &&
-                        (!apb_read_win || (win_state_q == WinHeld));
-  assign prdata_o = !apb_read_ok ? '0 : apb_read_win ? win_data_q : read_word[ReadApb];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      apb_wait_q <= 1'b0;
+      pready_q   <= 1'b0;
+      pslverr_q  <= 1'b0;
+      prdata_q   <= '0;
+    end else begin
+      pready_q  <= apb_fire || apb_win_done;
+      pslverr_q <= apb_fire && acc_err;
+      prdata_q  <= '0;
+      if (apb_fire && !acc_write && !acc_err) begin
+        prdata_q <= rd_data;
+      end
+      if (apb_win_done) begin
+        prdata_q <= win_rdata_i;
+      end
+      if (apb_access && win_start) begin
+        apb_wait_q <= 1'b1;
+      end else if (apb_win_done) begin
+        apb_wait_q <= 1'b0;
+      end
+    end
+  end
+
+  assign pready_o  = pready_q;
+  assign pslverr_o = pslverr_q;
+  assign prdata_o  = prdata_q;
 
   // ---------------------------------------------------------------------------
   // TAP response
@@ -629,11 +633,28 @@ module bgw_regs
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // APB transfers
+  `BGW_ASSUME(m_apb_setup, psel_i && !penable_i |=> psel_i && penable_i, clk_i, rst_ni)
+  `BGW_ASSUME(m_apb_held,
+              psel_i && penable_i && !pready_o |=> psel_i && penable_i && $stable
+              (pwrite_i) && $stable(paddr_i) && $stable(pwdata_i) && $stable(pstrb_i), clk_i,
+              rst_ni)
   `BGW_ASSERT(a_pslverr_ready, pslverr_o |-> pready_o, clk_i, rst_ni)
+  `BGW_ASSERT(a_pready_access, pready_o |-> psel_i && penable_i, clk_i, rst_ni)
+  `BGW_ASSERT(a_pready_pulse, pready_o |=> !pready_o, clk_i, rst_ni)
+  `BGW_ASSERT(a_apb_one_wait, apb_fire |=> pready_o, clk_i, rst_ni)
+  // The release edge samples the reset still low, so the antecedent carries it
+  `BGW_ASSERT(a_apb_setup_taken, rst_ni && psel_i && !penable_i |=> apb_req_q, clk_i, rst_ni)
+  `BGW_ASSERT(a_apb_req_access, apb_req_q |-> psel_i && penable_i, clk_i, rst_ni)
   `BGW_ASSERT(
-      a_apb_read_decode,
-      apb_access |-> ({read_word[ReadApb], read_mapped[ReadApb], read_win[ReadApb]} == {rd_data, mapped, sel_win}),
+      a_apb_req_matches,
+      apb_req_q |-> apb_write_q == pwrite_i && apb_addr_q == paddr_i && apb_wdata_q == pwdata_i && apb_strb_ok_q == (pstrb_i == '1),
       clk_i, rst_ni)
+  `BGW_ASSERT(a_apb_win_answer, apb_win_done |=> pready_o && !pslverr_o, clk_i, rst_ni)
+  `BGW_ASSERT(a_apb_no_early_ready, psel_i && !penable_i |-> !pready_o, clk_i, rst_ni)
+  `BGW_ASSERT(a_prdata_idle, !pready_o |-> prdata_o == '0, clk_i, rst_ni)
+  `BGW_ASSERT(a_prdata_write, pready_o && pwrite_i |-> prdata_o == '0, clk_i, rst_ni)
+  `BGW_ASSERT(a_apb_wait_window, apb_wait_q |-> win_req_o && !win_tap_q, clk_i, rst_ni)
   `BGW_ASSERT(
       a_no_program_write_busy,
       commit && busy |-> !(sel_ctrl || sel_group_mask || sel_bg_mask || sel_prog_len || sel_elem),
@@ -650,8 +671,6 @@ module bgw_regs
                           (win_word_o), clk_i, rst_ni)
   `BGW_ASSERT(a_win_ack_with_req, win_ack_i |-> win_req_o, clk_i, rst_ni)
   `BGW_ASSERT(a_win_macro_range, win_req_o |-> win_macro_o <= MacroW'(NumMacros - 1), clk_i, rst_ni)
-  `BGW_ASSERT(a_apb_win_stable, apb_access && !pready_o |=> $stable(paddr_i) && $stable(pwrite_i),
-              clk_i, rst_ni)
   `BGW_ASSERT(a_tap_rsp_pulse, tap_rsp_o.ready |=> !tap_rsp_o.ready, clk_i, rst_ni)
   `BGW_ASSERT(a_tap_rsp_requested, tap_rsp_o.ready |-> tap_req_i.valid, clk_i, rst_ni)
   `BGW_ASSERT(a_tap_req_held, tap_req_i.valid && !tap_rsp_o.ready |=> tap_req_i.valid && $stable

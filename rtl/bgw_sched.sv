@@ -242,8 +242,9 @@ module bgw_sched
                                      ((rep_state_q == RepReq) && rep_cmd_ready_i));
   assign start_fire = start_valid_o && start_ready_i;
 
-  assign want_load = (mode_q == ModeLoad) && !issued_q && !abort_q;
-  assign want_program = (mode_q == ModeProgram) && !issued_q && !abort_q;
+  // An abort taken in the cycle a load or programming would be issued wins
+  assign want_load = (mode_q == ModeLoad) && !issued_q && !abort_q && !cmd_abort_i;
+  assign want_program = (mode_q == ModeProgram) && !issued_q && !abort_q && !cmd_abort_i;
   assign want_close = closed_cnt_q != '0;
   assign want_prepare = (mode_q == ModeRun) && !abort_q && !start_pending_q
                      && (prep_cnt_q < QueueCntW'(QueueDepth)) && (closed_cnt_q == '0)
@@ -546,26 +547,31 @@ module bgw_sched
       retest_q     <= '0;
       retest_cnt_q <= '0;
     end else begin
+      // Retests are always empty between commands, so a run start leaves
+      // retest_q alone and keeps the command decode off its input.
       if (run_start) begin
         remaining_q  <= boot_q ? '1 : group_mask_i;
-        retest_q     <= '0;
         retest_cnt_q <= '0;
       end else begin
-        if (issue && !want_load && !want_program && !want_close) begin
-          if (next_is_retest) begin
-            retest_q <= retest_q & ~next_onehot;
-          end else begin
-            remaining_q <= remaining_q & ~next_onehot;
-          end
+        if (issue && !want_load && !want_program && !want_close && !next_is_retest) begin
+          remaining_q <= remaining_q & ~next_onehot;
         end
         if (queue_retest) begin
-          retest_q     <= retest_q | (NumGroups'(1) << rep_group_q);
           retest_cnt_q <= retest_cnt_q + RetestCntW'(1);
         end
         if (abort_q) begin
           remaining_q <= '0;
-          retest_q    <= '0;
         end
+      end
+
+      if (issue && !want_load && !want_program && !want_close && next_is_retest) begin
+        retest_q <= retest_q & ~next_onehot;
+      end
+      if (queue_retest) begin
+        retest_q <= retest_q | (NumGroups'(1) << rep_group_q);
+      end
+      if (abort_q) begin
+        retest_q <= '0;
       end
     end
   end
@@ -675,6 +681,7 @@ module bgw_sched
       a_retest_bound,
       !(merge_done && rep_apply_q && rep_status_i.new_spares && !rep_status_i.err && !abort_q && (retest_cnt_q >= RetestCntW'(RetestCap))),
       clk_i, rst_ni)
+  `BGW_ASSERT(a_retest_empty_idle, !busy_q |-> retest_q == '0, clk_i, rst_ni)
   `BGW_ASSERT(a_no_session_when_idle, !busy_q |-> !start_valid_o && !rep_cmd_valid_o, clk_i, rst_ni)
   `BGW_ASSERT(a_abort_only_in_run, abort_o |-> mode_q == ModeRun, clk_i, rst_ni)
   `BGW_ASSERT(a_cmd_start_idle, cmd_start |-> !busy_q, clk_i, rst_ni)

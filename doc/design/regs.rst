@@ -15,20 +15,26 @@ on the test path and the ``CYCLES`` count).
 1.1 Ports and arbitration
 -------------------------
 
-An APB access is performed in its access phase. Every register except the
-repair window answers in that cycle, with no wait state, from a combinational
-read multiplexer. ``pready_o`` is gated with the synchronized core reset, so no
-transfer completes while the core is in reset, and a transfer whose access
-phase falls in the first cycle after the release completes normally in that
-cycle.
+The APB request (write, address, data and whether every strobe is set) is
+registered in the setup phase, and the access is performed from those
+registers in the first cycle of the access phase. The read word, the error and
+the ready are registered in that cycle, and ``prdata_o``, ``pslverr_o`` and
+``pready_o`` are those registers, so the transfer completes in the next cycle.
+No APB input reaches logic beyond a register, and no path runs from an APB
+input to an APB output. The access phase is still high in the completing
+cycle, so the ready register keeps a new request from being taken until the
+next setup phase. The request and response registers are cleared by the core
+reset, so no transfer completes while the core is in reset. A transfer whose
+setup phase fell in the reset is registered in the first cycle of its access
+phase after the reset and takes one more wait state.
 
 A TAP request (``tap_req_i.valid``, held until the response) is performed in a
-cycle with no APB access phase, and its response is registered, so
+cycle in which APB performs nothing, and its response is registered, so
 ``tap_rsp_o.ready`` pulses in the following cycle. The TAP port is not served
 in the cycle that carries its own response. When an APB access phase and a TAP
 request meet, the APB access is performed first and the TAP access in the next
-free cycle, which is the next cycle for an ordinary register because an APB
-transfer always spends a setup cycle before its next access phase. Both ports
+free cycle, which is the next cycle for an ordinary register because the APB
+transfer spends that cycle completing. Both ports
 share one address decoder for the access rules and obey the same rules, and the TAP gets
 ``err`` where APB gets ``PSLVERR``.
 
@@ -64,8 +70,10 @@ is zero.
 
 A window read at ``0x2000 + 32 * m + 4 * k`` registers ``win_macro_o = m`` and
 ``win_word_o = k`` and raises ``win_req_o`` in the cycle after the access
-starts. The data is registered when ``win_ack_i`` arrives, and the read
-completes in the next cycle on either port. With an acknowledge at most 14
+starts. The data is registered when ``win_ack_i`` arrives, into the APB read
+data register or the TAP response, and the read completes in the next cycle on
+either port. An APB window read that finds the window busy is retried in every
+cycle of its access phase. With an acknowledge at most 14
 cycles after the request, an APB window read completes within 16 cycles of its
 access phase when no TAP window read is in progress. One window request is outstanding at a time, so an
 APB window read that meets a TAP window read already issued waits for it and
@@ -154,7 +162,8 @@ flight when ``ABORT`` is taken completes as issued. ``BUSY`` clears once the
 queues are empty, and ``ABORTED`` and ``DONE`` are set.
 
 ``ABORT`` during ``FUSE_LOAD`` or ``FUSE_PROGRAM`` skips the repair command if
-it has not been issued yet. A command already issued runs to its end, because
+it has not been issued yet, which includes an ``ABORT`` taken in the cycle the
+command would have been issued. A command already issued runs to its end, because
 the repair unit has no abort input, and ``ABORTED`` is then set.
 
 2.5 Boot
@@ -194,24 +203,28 @@ Bit  Source
 4 Timing
 ========
 
-The read multiplexer, the address decoder and the write enables lie between
-the APB inputs and the outputs or register inputs of one cycle, so ordinary
-registers need no wait state. The read word for ``prdata_o`` is decoded a
-second time straight from ``paddr_i``, which keeps ``psel_i`` and
-``penable_i`` off its address path. In the access phase both decodes see the
-same address. The cycle count subtracts in the cycle after the
+The APB inputs end at the request registers, and the APB outputs are
+registers, so an integrator's input and output delays meet no logic of the
+block. The port selection, one address decoder shared by both ports, the
+access rules and the read multiplexer lie between the request registers and
+the response registers and write enables of the next cycle.
+The cycle count subtracts in the cycle after the
 marker returns and the time base only increments, so no path holds more than
 one 32-bit adder.
 
-A synthesis run of ``bgw_regs`` alone at the ASAP7 slow corner (RVT cells,
-1,667 ps clock, 500 ps input and output delays on the APB ports and 300 ps on
-the unit ports) gave the results below.
+A synthesis run of ``bgw_regs`` alone at the ASAP7 slow corner (RVT cells)
+with the block's constraints (1,667 ps clock, 500 ps input and output delays on
+the APB ports) gave the results below. The estimate includes the layout's
+wires, clock tree and port buffers, while the ideal figure counts wires by
+fan-out alone before any repair.
 
-=============================  ============================
-Item                           Result
-=============================  ============================
-Cells, of them registers       3,890, 822
-Worst path                     ``paddr_i`` to ``pslverr_o``
-Worst slack                    +386 ps
-Register-to-register estimate  990 ps
-=============================  ============================
+=================================  ==============================================
+Item                               Result
+=================================  ==============================================
+Cells, of them registers           3,389, 873
+Worst path, estimate               ``u_track.now_q`` to ``u_track.cycles_q``
+Worst slack, estimate              +2 ps
+Worst path, ideal                  ``u_track.now_q`` increment
+Worst slack, ideal                 -117 ps
+APB response register to output    +807 ps
+=================================  ==============================================

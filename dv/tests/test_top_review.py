@@ -56,8 +56,9 @@ async def timed_write(env, offset, data):
     """APB write whose setup phase is the present cycle; returns (access cycle, PSLVERR).
 
     The bus host adds its own phase alignment, so the abort is driven on the
-    pins here to place its access phase on an exact cycle. Call at a falling
-    edge with the host idle.
+    pins here to place its access phase on an exact cycle. The access cycle is
+    the first cycle of the access phase, in which the write is performed. Call
+    at a falling edge with the host idle.
     """
     dut = env.dut
     dut.apb_psel.value = 1
@@ -68,12 +69,12 @@ async def timed_write(env, offset, data):
     dut.apb_penable.value = 0
     await FallingEdge(dut.clk_i)
     dut.apb_penable.value = 1
+    access = env.mon.cycle
     while True:
         await Timer(1, unit="ps")
         if str(dut.apb_pready.value) == "1":
             break
         await FallingEdge(dut.clk_i)
-    access = env.mon.cycle
     err = dut.apb_pslverr.value
     err = int(err) if err.is_resolvable else -1
     await FallingEdge(dut.clk_i)

@@ -417,7 +417,9 @@ async def test_reset_values(dut):
     await apb.write(CTRL, 0xFFFFFFFE)
     assert await apb.read(CTRL) == 0
     _, _, waits = await apb.access(STATUS)
-    assert waits == 0, "ordinary read with wait states"
+    assert waits == 1, f"ordinary read with {waits} wait states, expected one"
+    _, _, waits = await apb.access(GROUP_MASK, 0x3)
+    assert waits == 1, f"ordinary write with {waits} wait states, expected one"
     check_env(env)
 
 
@@ -527,17 +529,20 @@ async def test_apb_tap_meet(dut):
     dut.tap_write_i.value = 1
     dut.tap_addr_i.value = GROUP_MASK
     dut.tap_wdata_i.value = 0x0055
+    # The APB write is performed in the first cycle of its access phase
+    await ReadOnly()
+    assert int(dut.pready_o.value) == 0 and int(dut.pslverr_o.value) == 0
+    assert int(dut.tap_ready_o.value) == 0
+    await RisingEdge(dut.clk_i)
+    # APB completes while the TAP write is performed, answered in the next cycle
     await ReadOnly()
     assert int(dut.pready_o.value) == 1 and int(dut.pslverr_o.value) == 0
     assert int(dut.tap_ready_o.value) == 0
     await RisingEdge(dut.clk_i)
     dut.psel_i.value = 0
     dut.penable_i.value = 0
-    # The TAP write is performed in this cycle and answered in the next
     await ReadOnly()
-    assert int(dut.tap_ready_o.value) == 0
-    await RisingEdge(dut.clk_i)
-    await ReadOnly()
+    assert int(dut.pready_o.value) == 0
     assert int(dut.tap_ready_o.value) == 1 and int(dut.tap_err_o.value) == 0
     await RisingEdge(dut.clk_i)
     dut.tap_valid_i.value = 0
@@ -739,6 +744,13 @@ async def test_boot(dut):
     dut.rst_ni.value = 1
     dut.penable_i.value = 1
     await ReadOnly()
+    assert int(dut.pready_o.value) == 0, "no wait state"
+    # The setup phase fell in the reset, so the access takes one more wait state
+    await RisingEdge(dut.clk_i)
+    await ReadOnly()
+    assert int(dut.pready_o.value) == 0, "one wait state after a setup phase in reset"
+    await RisingEdge(dut.clk_i)
+    await ReadOnly()
     assert int(dut.pready_o.value) == 1
     assert int(dut.pslverr_o.value) == 1, "program write accepted in the boot's first cycle"
     await RisingEdge(dut.clk_i)
@@ -863,6 +875,13 @@ async def test_reset_mid_run(dut):
         await RisingEdge(dut.clk_i)
     dut.rst_ni.value = 1
     await ReadOnly()
+    assert int(dut.pready_o.value) == 0, "no wait state"
+    # The setup phase fell in the reset, so the access takes one more wait state
+    await RisingEdge(dut.clk_i)
+    await ReadOnly()
+    assert int(dut.pready_o.value) == 0, "one wait state after a setup phase in reset"
+    await RisingEdge(dut.clk_i)
+    await ReadOnly()
     assert int(dut.pready_o.value) == 1 and int(dut.prdata_o.value) == 0
     await RisingEdge(dut.clk_i)
     dut.psel_i.value = 0
@@ -903,6 +922,9 @@ async def test_irq_set_wins(dut):
     dut.penable_i.value = 1
     await ReadOnly()
     assert int(dut.rep_done_i.value) == 1, "clear not in the cycle of the event"
+    assert int(dut.pready_o.value) == 0, "no wait state"
+    await RisingEdge(dut.clk_i)
+    await ReadOnly()
     assert int(dut.pready_o.value) == 1 and int(dut.pslverr_o.value) == 0
     await RisingEdge(dut.clk_i)
     dut.psel_i.value = 0
@@ -941,6 +963,13 @@ async def test_boot_abort_first_cycle(dut):
     await RisingEdge(dut.clk_i)
     dut.rst_ni.value = 1
     dut.penable_i.value = 1
+    await ReadOnly()
+    assert int(dut.pready_o.value) == 0, "no wait state"
+    # The setup phase fell in the reset, so the access takes one more wait state
+    await RisingEdge(dut.clk_i)
+    await ReadOnly()
+    assert int(dut.pready_o.value) == 0, "one wait state after a setup phase in reset"
+    await RisingEdge(dut.clk_i)
     await ReadOnly()
     assert int(dut.pready_o.value) == 1 and int(dut.pslverr_o.value) == 0
     await RisingEdge(dut.clk_i)
