@@ -550,13 +550,32 @@ Code  Name              Cause
 flag, every collection unit discards the bank it closes, and ``BUSY`` stays set
 until the eight markers have returned and any chain shift or fuse access in
 progress has finished. The macros of the aborted group get the outcome
-``ABORTED``. A session of another group whose marker returned before the abort
-is analyzed and its outcomes are recorded, but no spares are applied after an
-abort. A session that was prepared but had not reached the engine is started
-after the abort marker has returned and is aborted in the cycle it starts. It
-issues no operation, and its only request is an abort marker for its group,
-which closes its collection bank, so its group also gets ``ABORTED``. Because
-it has no first operation, ``STATUS.GROUP`` and ``CYCLES`` keep their values.
+``ABORTED``. A session whose own marker was on ``test_req_o`` before the abort
+marker is complete, even when its marker returns after the abort. It is
+analyzed and its outcomes are recorded. Its new spares are applied only when
+the repair unit had already taken its results when the ``ABORT`` write was
+performed, which can only happen when its eight markers returned before that
+cycle. Every other session of the run gets no spares, so its macros show their
+outcome with no new slot enabled.
+
+A session that was prepared but had not reached the engine is started after
+the abort marker has returned and is aborted in the cycle it starts. It issues
+no operation, and its only request is an abort marker for its group, which
+closes its collection bank, so its group also gets ``ABORTED``. Because it has
+no first operation, ``STATUS.GROUP`` and ``CYCLES`` keep their values.
+
+Every soft repair is retested, also in an aborted run. A group whose new spares
+were applied as above, and a group whose retest was queued before the abort
+but not yet prepared, is retested once every abort marker has returned and
+before ``BUSY`` clears, in ascending group order. Such a retest is a session
+like any other. It updates ``STATUS.GROUP``, ``CYCLES`` and
+``SUMMARY.RETESTS``, and its outcomes are recorded, but it gets no new spares
+and queues no further retest. An ``ABORT`` taken while these retests are
+prepared or run aborts the one in progress, whose macros get ``ABORTED``, and
+drops the others. An ``ABORT`` taken earlier in the abort has no effect. A
+retest that was already prepared or running when the first ``ABORT`` was taken
+is aborted like any other session.
+
 ``STATUS.ABORTED`` is set, and ``PASS`` stays clear. An abort during
 ``FUSE_LOAD`` or ``FUSE_PROGRAM`` takes effect when that command has run to its
 end. An abort during the boot sequence ends it with ``bisr_done_o`` set,

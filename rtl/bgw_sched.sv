@@ -87,7 +87,8 @@ module bgw_sched
     AbortPulse      = 3'd1,
     AbortSettle     = 3'd2,
     AbortCleanStart = 3'd3,
-    AbortDrain      = 3'd4
+    AbortDrain      = 3'd4,
+    AbortRetest     = 3'd5
   } abort_e;
 
   typedef enum logic [1:0] {
@@ -147,6 +148,7 @@ module bgw_sched
   logic                             abort_end;
   logic                             finish;
   logic                             boot_to_run;
+  logic                             abort_retest;
   logic                             run_start;
   logic                             cmd_start;
   logic                             err_new;
@@ -246,7 +248,7 @@ module bgw_sched
   assign want_load = (mode_q == ModeLoad) && !issued_q && !abort_q && !cmd_abort_i;
   assign want_program = (mode_q == ModeProgram) && !issued_q && !abort_q && !cmd_abort_i;
   assign want_close = closed_cnt_q != '0;
-  assign want_prepare = (mode_q == ModeRun) && !abort_q && !start_pending_q
+  assign want_prepare = (mode_q == ModeRun) && (!abort_q || abort_retest) && !start_pending_q
                      && (prep_cnt_q < QueueCntW'(QueueDepth)) && (closed_cnt_q == '0)
                      && (&idle_free_i) && (|next_pool);
 
@@ -263,9 +265,10 @@ module bgw_sched
   logic queue_retest;
 
   assign merge_done = rep_done && (rep_cmd_q == RepCmdMerge);
+  // A merge taken before an abort still queues its retest, because every
+  // soft repair is retested. Merges taken after it never apply spares.
   assign queue_retest = merge_done && rep_apply_q && rep_status_i.new_spares
-                     && !rep_status_i.err && !abort_q
-                     && (retest_cnt_q < RetestCntW'(RetestCap));
+                     && !rep_status_i.err && (retest_cnt_q < RetestCntW'(RetestCap));
 
   // ---------------------------------------------------------------------------
   // Abort sequence
@@ -280,7 +283,11 @@ module bgw_sched
   assign prepare_busy = (rep_state_q != RepIdle) && (rep_cmd_q == RepCmdPrepare);
   assign settled      = (settle_q == '0) && !march_busy_i && !req_active_i
                      && (req_cnt_q == ret_cnt_q) && !prepare_busy;
-  assign abort_run = cmd_abort_i && busy_o && !abort_q && ((mode_q == ModeRun) || boot_to_run);
+  // Retests still owed after an abort run in AbortRetest, where a second
+  // abort stops them like any session.
+  assign abort_retest = abort_state_q == AbortRetest;
+  assign abort_run = cmd_abort_i && busy_o && (!abort_q || abort_retest)
+                  && ((mode_q == ModeRun) || boot_to_run);
 
   logic clean_fire;
 
@@ -301,9 +308,10 @@ module bgw_sched
   assign run_end     = (mode_q == ModeRun) && !abort_q && (rep_state_q == RepIdle)
                     && (prep_cnt_q == '0) && (closed_cnt_q == '0) && !start_pending_q
                     && (remaining_q == '0) && (retest_q == '0);
-  assign abort_end   = (mode_q == ModeRun) && (abort_state_q == AbortDrain)
+  assign abort_end   = (mode_q == ModeRun)
+                    && ((abort_state_q == AbortDrain) || abort_retest)
                     && (rep_state_q == RepIdle) && (prep_cnt_q == '0)
-                    && (closed_cnt_q == '0) && !start_pending_q;
+                    && (closed_cnt_q == '0) && !start_pending_q && (retest_q == '0);
 
   assign boot_to_run = load_end && boot_q && !abort_q;
   assign finish = (load_end && !boot_to_run) || program_end || run_end || abort_end;
@@ -382,6 +390,11 @@ module bgw_sched
             settle_q      <= SettleW'(SettleCycles);
           end
         end
+        AbortDrain: begin
+          if (retest_q != '0) begin
+            abort_state_q <= AbortRetest;
+          end
+        end
         default: ;
       endcase
     end
@@ -420,7 +433,7 @@ module bgw_sched
       end else if (start_fire && start_retest_q && (retest_run_q != '1)) begin
         retest_run_q <= retest_run_q + RetestSatW'(1);
       end
-      if (prep_push && !abort_q) begin
+      if (prep_push && (!abort_q || abort_retest)) begin
         start_pending_q <= 1'b1;
         start_group_q   <= rep_group_q;
         start_retest_q  <= rep_retest_q;
@@ -570,7 +583,7 @@ module bgw_sched
       if (queue_retest) begin
         retest_q <= retest_q | (NumGroups'(1) << rep_group_q);
       end
-      if (abort_q) begin
+      if (abort_run && abort_q) begin
         retest_q <= '0;
       end
     end
@@ -679,7 +692,7 @@ module bgw_sched
   `BGW_ASSERT(a_marker_once_per_slot, (eos_i & eos_seen_q) == '0, clk_i, rst_ni)
   `BGW_ASSERT(
       a_retest_bound,
-      !(merge_done && rep_apply_q && rep_status_i.new_spares && !rep_status_i.err && !abort_q && (retest_cnt_q >= RetestCntW'(RetestCap))),
+      !(merge_done && rep_apply_q && rep_status_i.new_spares && !rep_status_i.err && (retest_cnt_q >= RetestCntW'(RetestCap))),
       clk_i, rst_ni)
   `BGW_ASSERT(a_retest_empty_idle, !busy_q |-> retest_q == '0, clk_i, rst_ni)
   `BGW_ASSERT(a_no_session_when_idle, !busy_q |-> !start_valid_o && !rep_cmd_valid_o, clk_i, rst_ni)
@@ -692,5 +705,6 @@ module bgw_sched
   `BGW_COVER(c_back_to_back_start, start_fire && march_busy_i, clk_i, rst_ni)
   `BGW_COVER(c_retest_queued, queue_retest, clk_i, rst_ni)
   `BGW_COVER(c_abort_cleanup, clean_enter, clk_i, rst_ni)
+  `BGW_COVER(c_abort_retest, abort_retest && start_fire, clk_i, rst_ni)
 
 endmodule

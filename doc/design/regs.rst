@@ -144,8 +144,8 @@ included. An abort marker leaves ``CYCLES`` unchanged.
 ``ABORT`` while busy with a run starts the abort sequence. Prepared sessions
 that are not started are dropped from the start port, and ``abort_o`` pulses
 once in the next cycle if the engine holds a session whose marker has not yet
-appeared on ``test_req_i``. No further group is prepared and no retest is
-queued. The scheduler then waits until the engine is idle, every marker seen
+appeared on ``test_req_i``. No further group of the mask is prepared. The
+scheduler then waits until the engine is idle, every marker seen
 on ``test_req_i`` has returned on ``eos_i`` and no ``Prepare`` is in flight.
 
 A session that was prepared but never reached the engine still holds an open
@@ -158,8 +158,16 @@ first abort, so a second leftover session is handled the same way.
 
 Every session closed by an abort marker gets ``Abort(g)``, and every session
 closed normally gets ``Merge(g)`` with ``apply`` clear. A ``Merge`` already in
-flight when ``ABORT`` is taken completes as issued. ``BUSY`` clears once the
-queues are empty, and ``ABORTED`` and ``DONE`` are set.
+flight when ``ABORT`` is taken completes as issued, because the repair unit
+latches ``apply`` when it takes the command. When it applies new spares it
+still queues the group's retest, and retests queued before the abort are kept.
+Once the queues of the aborted sessions are empty (state ``AbortDrain``), the
+scheduler moves to ``AbortRetest`` if a retest is queued and prepares and
+starts the retests as in a run. Their merges have ``apply`` clear, so they
+queue nothing further. An ``ABORT`` in ``AbortRetest`` restarts the abort
+sequence with the retest queue cleared, and an ``ABORT`` in any earlier state
+of the sequence is ignored. ``BUSY`` clears once the queues are empty, and
+``ABORTED`` and ``DONE`` are set.
 
 ``ABORT`` during ``FUSE_LOAD`` or ``FUSE_PROGRAM`` skips the repair command if
 it has not been issued yet, which includes an ``ABORT`` taken in the cycle the
@@ -221,10 +229,10 @@ fan-out alone before any repair.
 =================================  ==============================================
 Item                               Result
 =================================  ==============================================
-Cells, of them registers           3,389, 873
+Cells, of them registers           3,462, 873
 Worst path, estimate               ``u_track.now_q`` to ``u_track.cycles_q``
-Worst slack, estimate              +2 ps
+Worst slack, estimate              +20 ps
 Worst path, ideal                  ``u_track.now_q`` increment
 Worst slack, ideal                 -117 ps
-APB response register to output    +807 ps
+APB response register to output    +804 ps
 =================================  ==============================================

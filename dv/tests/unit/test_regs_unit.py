@@ -86,8 +86,9 @@ class Env:
     """Models the units around the register file from their protocols."""
 
     def __init__(self, dut, merge_status=None, win_delay=5, image_valid=True,
-                 load_status=0, program_status=0):
+                 load_status=0, program_status=0, merge_delay=0):
         self.dut = dut
+        self.merge_delay = merge_delay
         self.load_status = load_status
         self.program_status = program_status
         self.merge_status = merge_status or (lambda group, count, apply: {})
@@ -239,7 +240,7 @@ class Env:
             self.cmds.append((REP_NAMES[cmd], group, apply))
             self.rep_busy = (cmd, group, apply)
             self.rep_wait = {REP_LOAD: 20, REP_PROGRAM: 12, REP_PREPARE: 3,
-                             REP_MERGE: 2, REP_ABORT: 2}[cmd]
+                             REP_MERGE: 2 + self.merge_delay, REP_ABORT: 2}[cmd]
             if cmd == REP_ABORT:
                 if group not in self.aborted_groups:
                     self.error(f"abort of group {group} without an aborted bank")
@@ -695,6 +696,66 @@ async def test_abort_mid_session(dut):
     assert all(g != 5 for _, g in env.first_ops), env.first_ops
     assert env.markers[-1] == (env.sessions[-1][0] + 1, 5, 1), env.markers
     check_env(env)
+
+
+async def abort_owed_retest(dut, second_abort):
+    """Groups 2 and 5; ABORT while the repair unit holds group 2's applying merge."""
+    def merge_status(group, count, apply):
+        if group == 2 and count == 0:
+            return {"new_spares": 1, "any_fault": 1}
+        return {}
+
+    env = await setup(dut, merge_status=merge_status, merge_delay=40)
+    await release(dut)
+    apb = Apb(dut)
+    await program_one_read(apb)
+    await apb.write(GROUP_MASK, 0x24)
+    await apb.write(CMD, CMD_RUN)
+    for _ in range(4000):
+        if ("merge", 2, 1) in env.cmds:
+            break
+        await RisingEdge(dut.clk_i)
+    assert ("merge", 2, 1) in env.cmds, env.cmds
+    taken = env.cmds.index(("merge", 2, 1))
+    await apb.write(CMD, CMD_ABORT)
+    if second_abort:
+        for _ in range(4000):
+            if env.first_ops and env.first_ops[-1][1] == 2 and len(env.first_ops) >= 3:
+                break
+            await RisingEdge(dut.clk_i)
+        for _ in range(100):
+            await RisingEdge(dut.clk_i)
+        await apb.write(CMD, CMD_ABORT)
+    status = await wait_idle(dut, apb, 400)
+    assert status & ST_ABORTED and status & ST_DONE and not status & ST_PASS
+    for _ in range(20):
+        await RisingEdge(dut.clk_i)
+    dut._log.info("commands %s", env.cmds)
+    dut._log.info("first operations %s", env.first_ops)
+    dut._log.info("markers %s", env.markers)
+    assert all(b[0] == "free" for b in env.banks), env.banks
+    assert not env.aborted_groups, env.aborted_groups
+    check_env(env)
+    return env, apb, env.cmds[taken + 1:]
+
+
+@cocotb.test()
+async def test_abort_merge_taken(dut):
+    """A merge taken before ABORT that applied spares is still retested."""
+    env, apb, after = await abort_owed_retest(dut, second_abort=False)
+    # Group 5 is aborted, then group 2 is retested and merged with no new spares
+    assert after == [("abort", 5, 0), ("prepare", 2, 0), ("merge", 2, 0)], after
+    assert [g for _, g in env.first_ops] == [2, 5, 2], env.first_ops
+    assert env.markers[-1][1:] == (2, 0), env.markers
+    assert (await apb.read(SUMMARY) >> 8) & 0xFF == 1
+
+
+@cocotb.test()
+async def test_abort_during_owed_retest(dut):
+    """A second ABORT stops the retest that the first one left to run."""
+    env, apb, after = await abort_owed_retest(dut, second_abort=True)
+    assert after == [("abort", 5, 0), ("prepare", 2, 0), ("abort", 2, 0)], after
+    assert env.markers[-1][1:] == (2, 1), env.markers
 
 
 @cocotb.test()
