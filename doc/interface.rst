@@ -552,11 +552,13 @@ until the eight markers have returned and any chain shift or fuse access in
 progress has finished. The macros of the aborted group get the outcome
 ``ABORTED``. A session whose own marker was on ``test_req_o`` before the abort
 marker is complete, even when its marker returns after the abort. It is
-analyzed and its outcomes are recorded. Its new spares are applied only when
-the repair unit had already taken its results when the ``ABORT`` write was
-performed, which can only happen when its eight markers returned before that
-cycle. Every other session of the run gets no spares, so its macros show their
-outcome with no new slot enabled.
+analyzed and its outcomes are recorded. Its new spares are applied when its
+eight markers were on ``fail_i`` in cycle ``a - 3`` or earlier, where ``a`` is
+the cycle in which the ``ABORT`` write is performed, whatever else the block is
+doing. Every other session of the run gets no spares, so its macros show their
+outcome with no new slot enabled. Only analyzed sessions count in ``SUMMARY``.
+A session closed by an abort marker has its bank discarded and sets no
+``SUMMARY`` bit.
 
 A session that was prepared but had not reached the engine is started after
 the abort marker has returned and is aborted in the cycle it starts. It issues
@@ -572,7 +574,7 @@ like any other. It updates ``STATUS.GROUP``, ``CYCLES`` and
 ``SUMMARY.RETESTS``, and its outcomes are recorded, but it gets no new spares
 and queues no further retest. An ``ABORT`` taken while these retests are
 prepared or run aborts the one in progress, whose macros get ``ABORTED``, and
-drops the others. An ``ABORT`` taken earlier in the abort has no effect. A
+drops the retests queued so far. An ``ABORT`` taken earlier in the abort has no effect. A
 retest that was already prepared or running when the first ``ABORT`` was taken
 is aborted like any other session.
 

@@ -205,6 +205,7 @@ module bgw_sched
   // ---------------------------------------------------------------------------
   logic [QueueDepth-1:0][GroupW-1:0] closed_group_q;
   logic [QueueDepth-1:0]             closed_abort_q;
+  logic [QueueDepth-1:0]             closed_apply_q;
   logic                              closed_wr_q;
   logic                              closed_rd_q;
   logic [ QueueCntW-1:0]             closed_cnt_q;
@@ -471,6 +472,7 @@ module bgw_sched
       prep_cnt_q     <= '0;
       closed_group_q <= '0;
       closed_abort_q <= '0;
+      closed_apply_q <= '0;
       closed_wr_q    <= 1'b0;
       closed_rd_q    <= 1'b0;
       closed_cnt_q   <= '0;
@@ -483,6 +485,7 @@ module bgw_sched
         prep_rd_q                   <= !prep_rd_q;
         closed_group_q[closed_wr_q] <= prep_head;
         closed_abort_q[closed_wr_q] <= ret_abort;
+        closed_apply_q[closed_wr_q] <= apply_q && !abort_q;
         closed_wr_q                 <= !closed_wr_q;
       end
       if (closed_pop) begin
@@ -517,7 +520,7 @@ module bgw_sched
             end else if (want_close) begin
               rep_cmd_q   <= closed_abort_q[closed_rd_q] ? RepCmdAbort : RepCmdMerge;
               rep_group_q <= closed_group_q[closed_rd_q];
-              rep_apply_q <= apply_q && !abort_q;
+              rep_apply_q <= closed_apply_q[closed_rd_q];
             end else begin
               rep_cmd_q    <= RepCmdPrepare;
               rep_group_q  <= next_group;

@@ -157,10 +157,13 @@ frees the bank. Each such session is followed by the same settling wait as the
 first abort, so a second leftover session is handled the same way.
 
 Every session closed by an abort marker gets ``Abort(g)``, and every session
-closed normally gets ``Merge(g)`` with ``apply`` clear. A ``Merge`` already in
-flight when ``ABORT`` is taken completes as issued, because the repair unit
-latches ``apply`` when it takes the command. When it applies new spares it
-still queues the group's retest, and retests queued before the abort are kept.
+closed normally after the abort gets ``Merge(g)`` with ``apply`` clear. The
+``apply`` flag of a session is fixed when its markers return and is kept with
+it in the closed queue, so an ``ABORT`` decides it at a fixed cycle, whether
+the repair unit is idle, busy with a ``Prepare`` or still merging an earlier
+group. A ``Merge`` with ``apply`` set completes as issued after an abort, and
+when it applies new spares it still queues the group's retest. Retests queued
+before the abort are kept.
 Once the queues of the aborted sessions are empty (state ``AbortDrain``), the
 scheduler moves to ``AbortRetest`` if a retest is queued and prepares and
 starts the retests as in a run. Their merges have ``apply`` clear, so they

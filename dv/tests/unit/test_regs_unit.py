@@ -51,8 +51,9 @@ MARCH_C_MINUS = [0x102, 0xC0A, 0x60A, 0xC0B, 0x60B, 0x002]
 # One element of one read, column fast
 ONE_READ = 0x002
 
-# Fail report latency of the testbench return path
+# Fail report latency of the testbench return path, and of the collection model
 RETURN_LAT = 8
+COLLECT_LAT = 3
 DATA_WORDS = 1024
 TAG_WORDS = 2048
 
@@ -104,6 +105,8 @@ class Env:
         self.first_ops = []
         self.op_counts = []
         self.markers = []
+        self.closes = []
+        self.abort_takes = []
         self.aborts = 0
         self.cycle = 0
         self.in_session = False
@@ -228,8 +231,11 @@ class Env:
             self.sessions.append((self.cycle, int(dut.start_group_o.value)))
         if int(dut.abort_o.value):
             self.aborts += 1
+        if int(dut.u_regs.u_sched.cmd_abort_i.value):
+            self.abort_takes.append(self.cycle)
         # Collection
         if int(dut.eos_o.value):
+            self.closes.append(self.cycle)
             self.marker(int(dut.eos_abort_o.value))
         self.analyzer_step()
         # Repair commands
@@ -756,6 +762,63 @@ async def test_abort_during_owed_retest(dut):
     env, apb, after = await abort_owed_retest(dut, second_abort=True)
     assert after == [("abort", 5, 0), ("prepare", 2, 0), ("abort", 2, 0)], after
     assert env.markers[-1][1:] == (2, 1), env.markers
+
+
+@cocotb.test()
+@cocotb.parametrize(lead=[-2, -1, 0, 1])
+async def test_abort_apply_edge(dut, lead):
+    """ABORT performed ``lead`` cycles from the cycle the markers close the session."""
+    def merge_status(group, count, apply):
+        if group == 2 and count == 0:
+            return {"new_spares": 1, "any_fault": 1}
+        return {}
+
+    env = await setup(dut, merge_status=merge_status)
+    await release(dut)
+    apb = Apb(dut)
+    await program_one_read(apb)
+    await apb.write(GROUP_MASK, 1 << 2)
+    await apb.write(CMD, CMD_RUN)
+    while not env.markers:
+        await RisingEdge(dut.clk_i)
+    close = env.markers[0][0] + RETURN_LAT + COLLECT_LAT
+    target = close + lead
+    while True:
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        if env.cycle >= target - 2:
+            break
+    assert env.cycle == target - 2
+
+    # Setup phase, then the access phase in which the write is performed
+    await RisingEdge(dut.clk_i)
+    dut.psel_i.value = 1
+    dut.penable_i.value = 0
+    dut.pwrite_i.value = 1
+    dut.paddr_i.value = CMD
+    dut.pwdata_i.value = CMD_ABORT
+    dut.pstrb_i.value = 0xF
+    await RisingEdge(dut.clk_i)
+    dut.penable_i.value = 1
+    await RisingEdge(dut.clk_i)
+    await ReadOnly()
+    assert int(dut.pready_o.value) == 1 and int(dut.pslverr_o.value) == 0
+    await RisingEdge(dut.clk_i)
+    dut.psel_i.value = 0
+    dut.penable_i.value = 0
+
+    status = await wait_idle(dut, apb, 400)
+    assert status & ST_ABORTED and status & ST_DONE and not status & ST_PASS
+    dut._log.info("close %s, abort taken %s, commands %s", env.closes, env.abort_takes, env.cmds)
+    assert env.closes[0] == close and env.abort_takes == [target]
+    # Spares are applied, and then retested, only when the abort comes at or
+    # after the cycle the markers close the session
+    if lead >= 0:
+        want = [("prepare", 2, 0), ("merge", 2, 1), ("prepare", 2, 0), ("merge", 2, 0)]
+    else:
+        want = [("prepare", 2, 0), ("merge", 2, 0)]
+    assert env.cmds == want, env.cmds
+    check_env(env)
 
 
 @cocotb.test()
