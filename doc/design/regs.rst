@@ -227,15 +227,18 @@ A synthesis run of ``bgw_regs`` alone at the ASAP7 slow corner (RVT cells)
 with the block's constraints (1,667 ps clock, 500 ps input and output delays on
 the APB ports) gave the results below. The estimate includes the layout's
 wires, clock tree and port buffers, while the ideal figure counts wires by
-fan-out alone before any repair.
+fan-out alone before any repair. Across the runs made while the registered APB
+response was built, the estimate stayed between +2 and +20 ps and the ideal
+slack between -117 and -26 ps, always on the time base's increment or the
+cycle count's subtraction in ``bgw_sched_track``.
 
 =================================  ==============================================
 Item                               Result
 =================================  ==============================================
-Cells, of them registers           3,462, 873
+Cells, of them registers           3,471, 875
 Worst path, estimate               ``u_track.now_q`` to ``u_track.cycles_q``
-Worst slack, estimate              +20 ps
-Worst path, ideal                  ``u_track.now_q`` increment
-Worst slack, ideal                 -117 ps
-APB response register to output    +804 ps
+Worst slack, estimate              +5 ps
+Worst path, ideal                  ``u_track.now_q`` to ``u_track.cycles_q``
+Worst slack, ideal                 -26 ps
+APB response register to output    +805 ps
 =================================  ==============================================
