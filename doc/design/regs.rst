@@ -227,10 +227,10 @@ A synthesis run of ``bgw_regs`` alone at the ASAP7 slow corner (RVT cells)
 with the block's constraints (1,667 ps clock, 500 ps input and output delays on
 the APB ports) gave the results below. The estimate includes the layout's
 wires, clock tree and port buffers, while the ideal figure counts wires by
-fan-out alone before any repair. Across the four runs made with the APB request
-registered in the setup phase, the estimate stayed between +2 and +20 ps and the ideal
-slack between -117 and -26 ps, always on the time base's increment or the
-cycle count's subtraction in ``bgw_sched_track``.
+fan-out alone before any repair. Across the four runs made with the APB
+request registered in the setup phase, the estimate stayed between +2 and
++20 ps and the ideal slack between -117 and -26 ps, always on the time base's
+increment or the cycle count's subtraction in ``bgw_sched_track``.
 
 =================================  ==============================================
 Item                               Result
