@@ -552,13 +552,14 @@ until the eight markers have returned and any chain shift or fuse access in
 progress has finished. The macros of the aborted group get the outcome
 ``ABORTED``. A session whose own marker was on ``test_req_o`` before the abort
 marker is complete, even when its marker returns after the abort. It is
-analyzed and its outcomes are recorded. Its new spares are applied when its
-eight markers were on ``fail_i`` in cycle ``a - 3`` or earlier, where ``a`` is
-the cycle in which the ``ABORT`` write is performed, whatever else the block is
-doing. Every other session of the run gets no spares, so its macros show their
-outcome with no new slot enabled. Only analyzed sessions count in ``SUMMARY``.
-A session closed by an abort marker has its bank discarded and sets no
-``SUMMARY`` bit.
+analyzed and its outcomes are recorded. With ``CTRL.REPAIR_EN`` set, its new
+spares are applied when its eight markers were on ``fail_i`` in cycle
+``a - 3`` or earlier, where ``a`` is the cycle in which the ``ABORT`` write is
+performed, whatever else the block is doing. Every other session of the run
+gets no spares, so its macros show their outcome with no new slot enabled.
+Only analyzed sessions count in ``SUMMARY``. A session closed by an abort
+marker has its bank discarded and sets none of ``FAULT``, ``REPAIRED`` and
+``IRREPARABLE``.
 
 A session that was prepared but had not reached the engine is started after
 the abort marker has returned and is aborted in the cycle it starts. It issues
@@ -574,9 +575,9 @@ like any other. It updates ``STATUS.GROUP``, ``CYCLES`` and
 ``SUMMARY.RETESTS``, and its outcomes are recorded, but it gets no new spares
 and queues no further retest. An ``ABORT`` taken while these retests are
 prepared or run aborts the one in progress, whose macros get ``ABORTED``, and
-drops the retests queued so far. An ``ABORT`` taken earlier in the abort has no effect. A
-retest that was already prepared or running when the first ``ABORT`` was taken
-is aborted like any other session.
+drops the retests queued so far. An ``ABORT`` taken earlier in the abort has no
+effect. A retest that was already prepared or running when the first
+``ABORT`` was taken is aborted like any other session.
 
 ``STATUS.ABORTED`` is set, and ``PASS`` stays clear. An abort during
 ``FUSE_LOAD`` or ``FUSE_PROGRAM`` takes effect when that command has run to its
