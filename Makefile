@@ -16,6 +16,7 @@ include tools/equiv.mk
 include tools/gate.mk
 include tools/pnr.mk
 include formal/formal.mk
+include dv/coverage/coverage.mk
 
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/bgw_lint.vlt
 SLANG_LINT     := slang -Irtl --error-limit=50
@@ -25,7 +26,7 @@ SLANG_LINT     := slang -Irtl --error-limit=50
 all: lint test elab
 
 # Everything continuous integration runs
-ci: lint test elab mutants formal
+ci: lint test elab mutants formal coverage
 
 # -----------------------------------------------------------------------------
 # Lint of each shipped file list
@@ -52,8 +53,9 @@ define suite
 SUITES += $(1)
 .PHONY: test-$(1)
 test-$(1):
-	$$(call sim_cocotb,$(BUILD)/$(1),$(2),$(3),$(RTL_FILES) $(4),$(SEED),$(5))
+	$$(call sim_cocotb,$(BUILD)/$(1),$(2),$(3),$(RTL_FILES) $(call cover_files,$(4)) $(4),$(SEED),$(5))
 	@$(PYTHON) dv/check_results.py $(BUILD)/$(1)/results.xml
+$$(eval $$(call cov_suite,$(1),$(2),$(3),$(4),$(5)))
 endef
 
 include dv/suites.mk

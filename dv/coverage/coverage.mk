@@ -1,0 +1,93 @@
+# =============================================================================
+# dv/coverage/coverage.mk
+# cocotb suites under Verilator with coverage
+# =============================================================================
+
+VERILATOR          ?= verilator
+VERILATOR_COVERAGE ?= verilator_coverage
+COV_DIR            := $(abspath $(BUILD))/coverage
+COV_JOBS           ?= 3
+COV_CXX_JOBS       ?= 3
+
+COV_LIBDIR := $(shell $(PYTHON) -m cocotb_tools.config --lib-dir 2>/dev/null)
+COV_MAIN   := $(shell $(PYTHON) -m cocotb_tools.config --share 2>/dev/null)/lib/verilator/verilator.cpp
+COV_LIBPY  := $(shell $(PYTHON) -m cocotb_tools.config --libpython 2>/dev/null)
+COV_ENTRY  := $(shell $(PYTHON) -m cocotb_tools.config --pygpi-entry-point 2>/dev/null)
+
+# Test plan cover points, bound into the units; the collar's only where a
+# collar is built
+COVER_FILES  := $(addprefix $(CURDIR)/dv/tb/bgw_cover_,march.sv collect.sv analyze.sv \
+                  fuse_load.sv fuse_prog.sv tap.sv top.sv)
+COVER_COLLAR := $(CURDIR)/dv/tb/bgw_cover_collar.sv
+cover_files   = $(COVER_FILES) $(if $(filter %/bgw_collar.sv,$(1)),$(COVER_COLLAR))
+
+# Lint runs separately, so only errors stop a coverage build
+COV_FLAGS := -cc --exe --vpi --public-flat-rw --prefix Vtop -o Vtop \
+  --timescale 1ns/1ps --assert --coverage-line --coverage-user \
+  -Wno-fatal -Wno-lint -Wno-style -Wno-SYMRSVDWORD -Wno-MULTIDRIVEN \
+  -LDFLAGS "-Wl,-rpath,$(COV_LIBDIR) -L$(COV_LIBDIR) -lcocotbvpi_verilator"
+
+# The slice model takes about 10 GB to build, so slice builds run one at a time
+COV_BIG_TOPS := tb_slice
+
+# One model per toplevel and parameter set, shared by the suites that differ
+# only in test modules, filter or plusargs
+cov_model = $(COV_DIR)/model/$(1)$(subst =,-,$(filter -G%,$(2)))
+
+define cov_build
+COV_MODELS += $(1)
+$(1)/Vtop: $(RTL_FILES) $(filter %.sv,$(3)) $(call cover_files,$(3)) $(COV_MAIN)
+	@mkdir -p $(1)
+	@echo "verilator: $(2) $(filter -G%,$(3)) in $(1)"
+	@start=$$$$(date +%s); \
+	$(if $(filter $(2),$(COV_BIG_TOPS)),flock $(COV_DIR)/model/.big,) \
+	$(VERILATOR) $(COV_FLAGS) -Mdir $(1) --top-module $(2) -I$(RTL_DIR) \
+	  $(RTL_FILES) $(call cover_files,$(3)) $(filter-out +%,$(3)) $(COV_MAIN) \
+	  > $(1)/verilator.log 2>&1 && \
+	$(MAKE) -s -C $(1) -j$(COV_CXX_JOBS) -f Vtop.mk Vtop > $(1)/compile.log 2>&1; \
+	status=$$$$?; echo $$$$(( $$$$(date +%s) - start )) > $(1)/build.time; \
+	if [ $$$$status -ne 0 ]; then tail -20 $(1)/verilator.log $(1)/compile.log; exit 1; fi
+endef
+
+# $(call cov_suite,name,toplevel,test modules,sources and parameters,test filter)
+define cov_suite
+$(if $(filter $(call cov_model,$(2),$(4)),$(COV_MODELS)),,\
+  $(eval $(call cov_build,$(call cov_model,$(2),$(4)),$(2),$(4))))
+.PHONY: cov-$(1)
+cov-$(1): $(call cov_model,$(2),$(4))/Vtop
+	@mkdir -p $(COV_DIR)/$(1)
+	@rm -f $(COV_DIR)/$(1)/results.xml $(COV_DIR)/$(1)/coverage.dat
+	@echo "coverage: $(2) [$(3)] in $(COV_DIR)/$(1)"
+	-@cd $(COV_DIR)/$(1) && start=$$$$(date +%s) && PYGPI_PYTHON_BIN=$$$$(which $(PYTHON)) \
+	  COCOTB_TEST_MODULES=$(3) COCOTB_TOPLEVEL=$(2) COCOTB_RANDOM_SEED=$(SEED) \
+	  COCOTB_TEST_FILTER='$(or $(TEST_FILTER),$(5))' COCOTB_TRUST_INERTIAL_WRITES=1 \
+	  GPI_USERS="$(COV_LIBPY);$(COV_ENTRY)" \
+	  PYTHONPATH=$(CURDIR)/dv:$(CURDIR)/dv/tests:$$$$PYTHONPATH BGW_ROOT=$(CURDIR) \
+	  $(call cov_model,$(2),$(4))/Vtop $(filter +%,$(4)) +verilator+error+limit+1000 \
+	  > sim.log 2>&1; echo $$$$? > sim.rc; echo $$$$(( $$$$(date +%s) - start )) > run.time
+	@$(PYTHON) dv/coverage/coverage.py suite $(COV_DIR)/$(1)
+endef
+
+# -----------------------------------------------------------------------------
+# All suites in parallel, then merge, report and check
+# -----------------------------------------------------------------------------
+.PHONY: coverage
+
+coverage:
+	@mkdir -p $(COV_DIR)/model
+	@rm -f $(foreach s,$(SUITES),$(COV_DIR)/$(s)/results.xml $(COV_DIR)/$(s)/coverage.dat)
+	-@$(MAKE) --no-print-directory -k -j$(COV_JOBS) $(addprefix cov-,$(SUITES))
+	@status=0; \
+	echo "summary of $(words $(SUITES)) suites under Verilator:"; \
+	for suite in $(SUITES); do \
+	  out=$$($(PYTHON) dv/coverage/coverage.py suite $(COV_DIR)/$$suite) || status=1; \
+	  echo "$$out" | tail -1; \
+	done; \
+	data=$$(ls $(foreach s,$(SUITES),$(COV_DIR)/$(s)/coverage.dat) 2>/dev/null); \
+	$(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat $$data && \
+	$(VERILATOR_COVERAGE) --write-info $(COV_DIR)/merged.info $(COV_DIR)/merged.dat && \
+	rm -rf $(COV_DIR)/annotated && \
+	$(VERILATOR_COVERAGE) --annotate $(COV_DIR)/annotated --annotate-all \
+	  $(COV_DIR)/merged.dat > $(COV_DIR)/annotate.log || status=1; \
+	$(PYTHON) dv/coverage/coverage.py report $(COV_DIR)/merged.dat || status=1; \
+	exit $$status
