@@ -136,3 +136,110 @@ File                    Unit
 ``design/repair.rst``   Repair unit (``bgw_repair``)
 ``design/tap.rst``      Test access port (``bgw_tap``)
 ======================  =====================================================
+
+4 Test plan
+===========
+
+The cocotb suites of ``dv/suites.mk`` are the stimulus of the test plan. Each
+suite runs on the simulator (``make test``) and again as a Verilator model
+built with coverage (``make coverage``). The line and branch figures and the
+hit counts of the cover points below are taken from the Verilator runs,
+summed over every suite, instance and parameter set.
+
+4.1 Coverage measures
+---------------------
+
+Verilator places a counter on every basic block of procedural code and on
+every arm of a decision, and writes each counter with its file, its first
+line and the lines it spans. The two measures are counted from these
+counters as listed below.
+
+========  ==================================================================
+Measure   Counted
+========  ==================================================================
+Line      A source line of ``rtl/`` spanned by a block or arm counter. It is
+          hit when one counter spanning it is not zero.
+Branch    One arm of a decision: the ``if`` arm and the ``else`` arm of every
+          ``if``, an ``else`` that is not written included, each arm of a
+          ``?:``, each ``case`` item with the ``default``, and the first arm
+          of an ``if``/``else if`` chain.
+========  ==================================================================
+
+A continuous assignment without ``?:``, a declaration and a concurrent
+assertion carry no counter and are not counted. Code in a generate branch that
+no suite elaborates has no counter either, which leaves out the RAM macro
+branch of ``bgw_ram_sp``. The targets are 90% of the lines and 90% of the
+branches of the RTL of both file lists. Points that no input can reach, and
+simulation-only code, are left out only by a rule of
+``dv/coverage/exclusions.txt``, which gives the reason for each.
+
+4.2 Cover points
+----------------
+
+The cover points are bound into the units from ``dv/tb/bgw_cover_*.sv``, so
+the RTL files stay untouched, and both simulators compile them. ``make
+coverage`` fails when one of them is not hit. They are listed below.
+
+=============================  ==================  ===============================================
+Cover point                    Bound into          Event
+=============================  ==================  ===============================================
+``cg_element`` bins and cross  ``bgw_march``       An operation issued in each address order
+                                                   (row fast, column fast, complement, reserved)
+                                                   and each direction, and every pair of the two
+``c_bg_*``                     ``bgw_march``       An operation issued under each of the four
+                                                   backgrounds
+``c_marker_depth_1/2/3``       ``bgw_collar``      A session marker returned through a collar
+                                                   built at depth 1, 2 and 3
+``c_collect_no_fault``         ``bgw_collect``     A bank handed to analysis with no fault
+``c_collect_stored``           ``bgw_collect``     A bank handed to analysis with stored faults
+``c_collect_*_overflow``       ``bgw_collect``     A bank closed early irreparable for each cause:
+                                                   parent, child and must-repair overflow
+``c_collect_abort_discard``    ``bgw_collect``     A bank discarded by an abort marker
+``c_collect_absorb``           ``bgw_collect``     A must-repair commit that frees stored
+                                                   children
+``c_result_*``                 ``bgw_analyze``     Each analysis outcome taken by the repair
+                                                   unit: no fault, repaired, and irreparable for
+                                                   parent, child, must-repair and search
+``c_load_*``                   ``bgw_fuse_load``   Each fuse entry kind at load: empty, row,
+                                                   I/O, bad for kind 0 with bits set, kind 3,
+                                                   parity, macro and address, and a good entry
+                                                   without a free slot
+``c_prog_*``                   ``bgw_fuse_prog``   Each entry written by programming: row, I/O,
+                                                   one that straddles two words, a blown entry
+                                                   that is retried, a second mismatch, a full
+                                                   store
+``c_tap_*`` (instructions)     ``bgw_tap``         Capture-DR under IDCODE, REG_ACCESS, STATUS,
+                                                   BYPASS and a code outside these
+``c_tap_access_issued``        ``bgw_tap``         A register access issued
+``c_tap_logic_reset_pending``  ``bgw_tap``         Test-Logic-Reset entered while an access is
+                                                   outstanding
+``c_core_reset_*``             ``bgw_top``         The core reset alone asserted in a session,
+                                                   with a TAP access outstanding, during fuse
+                                                   programming and during a chain shift
+``c_tap_reset_core_access``    ``bgw_top``         The TAP reset alone asserted while an access
+                                                   is held in the core
+``c_apb_after_core_reset``     ``bgw_top``         An APB access in the first cycle after the
+                                                   core reset ends
+``c_tap_after_tap_reset``      ``bgw_top``         TMS low in the first TCK cycle after the TAP
+                                                   reset ends
+``c_outcome_aborted``          ``bgw_top``         The outcome ``ABORTED`` recorded for a group
+=============================  ==================  ===============================================
+
+4.3 Running coverage
+--------------------
+
+``make coverage`` builds one model for each toplevel and parameter set of the
+suites, runs every suite on its model in parallel, and then merges the results.
+It fails on a failed suite, a missing result or coverage file, a figure under
+its target, an exclusion rule that matches nothing and a cover point not hit.
+The results are written under ``build/coverage/``, as listed below.
+
+=====================  ========================================================
+File                   Contents
+=====================  ========================================================
+``NAME/``              Results, log and coverage data of suite ``NAME``
+``model/``             The Verilator models and their build logs
+``merged.dat``         Coverage of all suites, merged by ``verilator_coverage``
+``merged.info``        The same in lcov format
+``annotated/``         Sources annotated with the counts of their points
+=====================  ========================================================

@@ -21,26 +21,28 @@ COVER_FILES  := $(addprefix $(CURDIR)/dv/tb/bgw_cover_,march.sv collect.sv analy
 COVER_COLLAR := $(CURDIR)/dv/tb/bgw_cover_collar.sv
 cover_files   = $(COVER_FILES) $(if $(filter %/bgw_collar.sv,$(1)),$(COVER_COLLAR))
 
-# Lint runs separately, so only errors stop a coverage build
+# Lint runs separately, so only errors stop a coverage build. Loops are left
+# rolled: unrolled, the 136 collars of the slice take about 10 GB and twenty
+# minutes to convert, rolled about 1 GB.
 COV_FLAGS := -cc --exe --vpi --public-flat-rw --prefix Vtop -o Vtop \
   --timescale 1ns/1ps --assert --coverage-line --coverage-user \
+  --unroll-count 4 --unroll-stmts 200 \
   -Wno-fatal -Wno-lint -Wno-style -Wno-SYMRSVDWORD -Wno-MULTIDRIVEN \
   -LDFLAGS "-Wl,-rpath,$(COV_LIBDIR) -L$(COV_LIBDIR) -lcocotbvpi_verilator"
 
-# The slice model takes about 10 GB to build, so slice builds run one at a time
-COV_BIG_TOPS := tb_slice
-
 # One model per toplevel and parameter set, shared by the suites that differ
 # only in test modules, filter or plusargs
-cov_model = $(COV_DIR)/model/$(1)$(subst =,-,$(filter -G%,$(2)))
+cov_empty :=
+cov_space := $(cov_empty) $(cov_empty)
+cov_model  = $(COV_DIR)/model/$(1)$(subst $(cov_space),,$(subst =,-,$(filter -G%,$(2))))
 
 define cov_build
 COV_MODELS += $(1)
-$(1)/Vtop: $(RTL_FILES) $(filter %.sv,$(3)) $(call cover_files,$(3)) $(COV_MAIN)
+$(1)/Vtop: $(RTL_FILES) $(filter %.sv,$(3)) $(call cover_files,$(3)) $(COV_MAIN) \
+            $(CURDIR)/dv/coverage/coverage.mk
 	@mkdir -p $(1)
 	@echo "verilator: $(2) $(filter -G%,$(3)) in $(1)"
 	@start=$$$$(date +%s); \
-	$(if $(filter $(2),$(COV_BIG_TOPS)),flock $(COV_DIR)/model/.big,) \
 	$(VERILATOR) $(COV_FLAGS) -Mdir $(1) --top-module $(2) -I$(RTL_DIR) \
 	  $(RTL_FILES) $(call cover_files,$(3)) $(filter-out +%,$(3)) $(COV_MAIN) \
 	  > $(1)/verilator.log 2>&1 && \
