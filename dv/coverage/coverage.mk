@@ -22,11 +22,12 @@ COVER_COLLAR := $(CURDIR)/dv/tb/bgw_cover_collar.sv
 cover_files   = $(COVER_FILES) $(if $(filter %/bgw_collar.sv,$(1)),$(COVER_COLLAR))
 
 # Lint runs separately, so only errors stop a coverage build. Loops are left
-# rolled: unrolled, the 136 collars of the slice take about 10 GB and twenty
-# minutes to convert, rolled about 1 GB.
+# rolled and modules are not inlined, because otherwise the 136 collars of the
+# slice each get their own copy, and one slice model took about 10 GB and
+# twenty minutes to convert into 1.3 GB of C++.
 COV_FLAGS := -cc --exe --vpi --public-flat-rw --prefix Vtop -o Vtop \
   --timescale 1ns/1ps --assert --coverage-line --coverage-user \
-  --unroll-count 4 --unroll-stmts 200 \
+  --unroll-count 4 --unroll-stmts 200 -fno-inline \
   -Wno-fatal -Wno-lint -Wno-style -Wno-SYMRSVDWORD -Wno-MULTIDRIVEN \
   -LDFLAGS "-Wl,-rpath,$(COV_LIBDIR) -L$(COV_LIBDIR) -lcocotbvpi_verilator"
 

@@ -87,7 +87,8 @@ def unit_of(name):
 
 
 # -----------------------------------------------------------------------------
-# Exclusions: file | text on the point's line | reason
+# Exclusions: file | text on the point's line | reason. The file * stands for
+# every file, and a text that opens a conditional block takes the whole block.
 # -----------------------------------------------------------------------------
 def load_exclusions(path):
     rules = []
@@ -104,6 +105,7 @@ def load_exclusions(path):
 class Source:
     def __init__(self):
         self.cache = {}
+        self.spans = {}
 
     def line(self, path, number):
         if path not in self.cache:
@@ -112,12 +114,42 @@ class Source:
         lines = self.cache[path]
         return lines[number - 1] if 0 < number <= len(lines) else ""
 
+    def regions(self, path, opener):
+        """Line spans from each line holding opener to its matching endif."""
+        if (path, opener) in self.spans:
+            return self.spans[(path, opener)]
+        self.line(path, 1)
+        spans = []
+        depth = 0
+        start = None
+        for number, text in enumerate(self.cache[path], 1):
+            word = text.strip()
+            if start is None:
+                if opener in text:
+                    start, depth = number, 1
+            elif word.startswith(("`ifdef", "`ifndef")):
+                depth += 1
+            elif word.startswith("`endif"):
+                depth -= 1
+                if depth == 0:
+                    spans.append((start, number))
+                    start = None
+        self.spans[(path, opener)] = spans
+        return spans
+
 
 def excluded(rules, source, path, point):
     name = Path(path).name
-    text = source.line(path, int(point["l"]))
+    number = int(point["l"])
+    text = source.line(path, number)
     for rule in rules:
-        if rule["file"] == name and rule["text"] in text:
+        if rule["file"] not in (name, "*"):
+            continue
+        if rule["text"].startswith(("`ifdef", "`ifndef")):
+            hit = any(low <= number <= high for low, high in source.regions(path, rule["text"]))
+        else:
+            hit = rule["text"] in text
+        if hit:
             rule["used"] += 1
             return True
     return False
