@@ -25,11 +25,20 @@ cover_files   = $(COVER_FILES) $(if $(filter %/bgw_collar.sv,$(1)),$(COVER_COLLA
 # rolled and modules are not inlined, because otherwise the 136 collars of the
 # slice each get their own copy, and one slice model took about 10 GB and
 # twenty minutes to convert into 1.3 GB of C++.
-COV_FLAGS := -cc --exe --vpi --public-flat-rw --prefix Vtop -o Vtop \
+COV_FLAGS := -cc --exe --vpi --prefix Vtop -o Vtop \
   --timescale 1ns/1ps --assert --coverage-line --coverage-user \
   --unroll-count 4 --unroll-stmts 200 -fno-inline \
   -Wno-fatal -Wno-lint -Wno-style -Wno-SYMRSVDWORD -Wno-MULTIDRIVEN \
   -LDFLAGS "-Wl,-rpath,$(COV_LIBDIR) -L$(COV_LIBDIR) -lcocotbvpi_verilator"
+
+# Every signal is public in a unit model. In the slice model only the harness
+# is, because the symbol table of every collar signal made each C++ file of
+# the model take minutes to compile.
+cov_public = $(if $(filter tb_slice,$(1)),$(CURDIR)/dv/coverage/slice_public.vlt,--public-flat-rw)
+
+# The slice model is about 600 MB of C++, so models are compiled without
+# optimization, which takes less than half the time of -O1
+COV_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 # One model per toplevel and parameter set, shared by the suites that differ
 # only in test modules, filter or plusargs
@@ -40,14 +49,14 @@ cov_model  = $(COV_DIR)/model/$(1)$(subst $(cov_space),,$(subst =,-,$(filter -G%
 define cov_build
 COV_MODELS += $(1)
 $(1)/Vtop: $(RTL_FILES) $(filter %.sv,$(3)) $(call cover_files,$(3)) $(COV_MAIN) \
-            $(CURDIR)/dv/coverage/coverage.mk
+            $(CURDIR)/dv/coverage/coverage.mk $(CURDIR)/dv/coverage/slice_public.vlt
 	@mkdir -p $(1)
 	@echo "verilator: $(2) $(filter -G%,$(3)) in $(1)"
 	@start=$$$$(date +%s); \
-	$(VERILATOR) $(COV_FLAGS) -Mdir $(1) --top-module $(2) -I$(RTL_DIR) \
+	$(VERILATOR) $(COV_FLAGS) $(call cov_public,$(2)) -Mdir $(1) --top-module $(2) -I$(RTL_DIR) \
 	  $(RTL_FILES) $(call cover_files,$(3)) $(filter-out +%,$(3)) $(COV_MAIN) \
 	  > $(1)/verilator.log 2>&1 && \
-	$(MAKE) -s -C $(1) -j$(COV_CXX_JOBS) -f Vtop.mk Vtop > $(1)/compile.log 2>&1; \
+	$(MAKE) -s -C $(1) -j$(COV_CXX_JOBS) -f Vtop.mk $(COV_OPT) Vtop > $(1)/compile.log 2>&1; \
 	status=$$$$?; echo $$$$(( $$$$(date +%s) - start )) > $(1)/build.time; \
 	if [ $$$$status -ne 0 ]; then tail -20 $(1)/verilator.log $(1)/compile.log; exit 1; fi
 endef
