@@ -243,3 +243,10 @@ File                   Contents
 ``merged.info``        The same in lcov format
 ``annotated/``         Sources annotated with the counts of their points
 =====================  ========================================================
+
+The unit suites run on their models in seconds to minutes. The slice model
+builds in about 20 minutes on a loaded machine, but its first runs simulated
+about 25 core cycles a second, far below the simulator, so the slice suites
+have not completed under Verilator. ``make coverage`` is therefore not part of
+``make ci`` yet, and the figures and the cover points of ``bgw_top``,
+``bgw_tap`` and the resets have not been measured.

@@ -273,7 +273,16 @@ def report(args):
         if not rule["used"]:
             problems.append(f"exclusion matches no point: {rule['file']} | {rule['text']}")
 
-    # Test plan cover points, every one must be hit
+    # Test plan cover points, every one must be hit, also one that no model
+    # elaborated and so has no counter
+    for path in sorted((ROOT / "dv" / "tb").glob("bgw_cover_*.sv")):
+        text = path.read_text()
+        for name in re.findall(r"`BGW_COVER\(\s*(\w+)", text):
+            covers.setdefault(f"{path.name}: {name}", 0)
+        for group in re.findall(r"covergroup\s+(\w+)", text):
+            if not any(key.startswith(f"{path.name}: {group}.") for key in covers):
+                covers.setdefault(f"{path.name}: {group}", 0)
+
     print()
     print("Cover points:")
     for name in sorted(covers):
