@@ -65,6 +65,7 @@ endef
 define cov_suite
 $(if $(filter $(call cov_model,$(2),$(4)),$(COV_MODELS)),,\
   $(eval $(call cov_build,$(call cov_model,$(2),$(4)),$(2),$(4))))
+$(if $(filter tb_slice,$(2)),,$(eval COV_UNIT_SUITES += $(1)))
 .PHONY: cov-$(1)
 cov-$(1): $(call cov_model,$(2),$(4))/Vtop
 	@mkdir -p $(COV_DIR)/$(1)
@@ -81,25 +82,37 @@ cov-$(1): $(call cov_model,$(2),$(4))/Vtop
 endef
 
 # -----------------------------------------------------------------------------
-# All suites in parallel, then merge, report and check
+# Suites in parallel, then merge, report and check. CI runs the unit scope,
+# every suite but those on the slice harness: the slice model simulated about
+# 25 core cycles a second under Verilator, so its suites would not finish in a
+# CI run. coverage-slice runs every suite and requires every file and cover
+# point.
 # -----------------------------------------------------------------------------
-.PHONY: coverage
+.PHONY: coverage coverage-slice
 
-coverage:
+# $(call cov_all,suites,scope)
+define cov_all
 	@mkdir -p $(COV_DIR)/model
-	@rm -f $(foreach s,$(SUITES),$(COV_DIR)/$(s)/results.xml $(COV_DIR)/$(s)/coverage.dat)
-	-@$(MAKE) --no-print-directory -k -j$(COV_JOBS) $(addprefix cov-,$(SUITES))
+	@rm -f $(foreach s,$(1),$(COV_DIR)/$(s)/results.xml $(COV_DIR)/$(s)/coverage.dat)
+	-@$(MAKE) --no-print-directory -k -j$(COV_JOBS) $(addprefix cov-,$(1))
 	@status=0; \
-	echo "summary of $(words $(SUITES)) suites under Verilator:"; \
-	for suite in $(SUITES); do \
+	echo "summary of $(words $(1)) suites under Verilator:"; \
+	for suite in $(1); do \
 	  out=$$($(PYTHON) dv/coverage/coverage.py suite $(COV_DIR)/$$suite) || status=1; \
 	  echo "$$out" | tail -1; \
 	done; \
-	data=$$(ls $(foreach s,$(SUITES),$(COV_DIR)/$(s)/coverage.dat) 2>/dev/null); \
+	data=$$(ls $(foreach s,$(1),$(COV_DIR)/$(s)/coverage.dat) 2>/dev/null); \
 	$(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat $$data && \
 	$(VERILATOR_COVERAGE) --write-info $(COV_DIR)/merged.info $(COV_DIR)/merged.dat && \
 	rm -rf $(COV_DIR)/annotated && \
 	$(VERILATOR_COVERAGE) --annotate $(COV_DIR)/annotated --annotate-all \
 	  $(COV_DIR)/merged.dat > $(COV_DIR)/annotate.log || status=1; \
-	$(PYTHON) dv/coverage/coverage.py report $(COV_DIR)/merged.dat || status=1; \
+	$(PYTHON) dv/coverage/coverage.py report $(COV_DIR)/merged.dat --scope $(2) || status=1; \
 	exit $$status
+endef
+
+coverage:
+	$(call cov_all,$(COV_UNIT_SUITES),units)
+
+coverage-slice:
+	$(call cov_all,$(SUITES),slice)

@@ -8,7 +8,7 @@
 ``coverage.py suite DIR`` checks one suite run under Verilator: its cocotb
 results, the failed assertions in its log and its coverage file.
 
-``coverage.py report MERGED SUITE_DIR...`` reads the merged coverage file,
+``coverage.py report MERGED [--scope units]`` reads the merged coverage file,
 applies ``exclusions.txt``, prints one table of lines and branches per unit
 and the hit count of every test plan cover point, and fails on a figure under
 the target, an unhit cover point or a missing suite result.
@@ -49,6 +49,10 @@ UNITS = [
 ]
 
 BRANCH_LINE_KINDS = {"case", "elsif"}
+
+# Built only in the slice harness, whose suites run in the slice scope alone
+SLICE_ONLY_FILES = {"bgw_top.sv", "bgw_tap.sv"}
+SLICE_ONLY_COVERS = {"bgw_cover_tap.sv", "bgw_cover_top.sv"}
 COVER_FILES = re.compile(r"^bgw_cover_\w+\.sv$")
 
 # Verilator prints a failed immediate or concurrent assertion as an error
@@ -245,6 +249,16 @@ def report(args):
             row[2] += count > 0
             row[3] += 1
 
+    # Every shipped RTL file must have points, except in the unit scope the
+    # files that only the slice builds
+    shipped = set()
+    for listing in ("bgw.f", "bgw_collar.f"):
+        for entry in (ROOT / "rtl" / listing).read_text().split():
+            if entry.endswith(".sv") and not entry.endswith("_pkg.sv"):
+                shipped.add(Path(entry).name)
+    unmeasured = sorted(shipped - set(files))
+    slice_scope = args.scope == "slice"
+
     def percent(hit, total):
         return 100.0 * hit / total if total else 100.0
 
@@ -269,6 +283,11 @@ def report(args):
             print(f"  {name:28s} lines {row[0]:5d}/{row[1]:<5d} branches {row[2]:5d}/{row[3]:<5d}")
 
     problems = []
+    for name in unmeasured:
+        if not slice_scope and name in SLICE_ONLY_FILES:
+            print(f"not measured in the unit scope: {name} (built only in the slice)")
+        else:
+            problems.append(f"no coverage point in {name}")
     for rule in rules:
         if not rule["used"]:
             problems.append(f"exclusion matches no point: {rule['file']} | {rule['text']}")
@@ -286,6 +305,9 @@ def report(args):
     print()
     print("Cover points:")
     for name in sorted(covers):
+        if not slice_scope and name.split(":")[0] in SLICE_ONLY_COVERS:
+            print(f"  {'-':>10s}  {name}   <- slice scope only, not measured here")
+            continue
         mark = "" if covers[name] else "   <- not hit"
         print(f"  {covers[name]:10d}  {name}{mark}")
         if not covers[name]:
@@ -317,6 +339,8 @@ def main():
     rep.add_argument("--exclusions", type=Path,
                      default=Path(__file__).resolve().parent / "exclusions.txt")
     rep.add_argument("--files", action="store_true", help="also print one line per file")
+    rep.add_argument("--scope", choices=("units", "slice"), default="slice",
+                     help="units: the suites without the slice harness")
     args = parser.parse_args()
     if args.command == "suite":
         return check_suite(args.folder)
