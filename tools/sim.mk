@@ -8,6 +8,12 @@ COCOTB_VPI    := $(shell cocotb-config --lib-name-path vpi icarus 2>/dev/null)
 COCOTB_LIBPY  := $(shell cocotb-config --libpython 2>/dev/null)
 COCOTB_ENTRY  := $(shell $(PYTHON) -m cocotb_tools.config --pygpi-entry-point 2>/dev/null)
 
+# Random start state of each testbench's design (START_PART_<toplevel>), whose
+# registers and memories run in two states from a draw of START_SEED
+START_SEED ?=
+sim_start = --two-state=random:$(or $(START_SEED),$(1)) \
+  $(addprefix --two-state-module ,$(or $(START_PART_$(2)),$(error no START_PART_$(2))))
+
 # cocotb run on the simulator
 # $(call sim_cocotb,build dir,toplevel,test modules,source arguments,seed,test filter)
 define sim_cocotb
@@ -21,7 +27,7 @@ define sim_cocotb
 	  PYTHONPATH=$(CURDIR)/dv:$(CURDIR)/dv/tests:$$PYTHONPATH \
 	  BGW_ROOT=$(CURDIR) \
 	  poppy sim --top $(2) --timescale 1ns/1ps -vpi $(COCOTB_VPI) --seed $(5) \
-	    -I$(RTL_DIR) $(4) > sim.log 2>&1; echo $$? > sim.rc
+	    $(call sim_start,$(5),$(2)) -I$(RTL_DIR) $(4) > sim.log 2>&1; echo $$? > sim.rc
 endef
 
 # Elaboration by the synthesis reader: no latch, loop, undriven or multiply driven net
