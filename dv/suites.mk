@@ -3,6 +3,19 @@
 # cocotb suites run by make test
 # =============================================================================
 
+# Design of each testbench, started from random register and memory contents
+START_PART_tb_slice               := bgw_top bgw_collar
+START_PART_tb_analyze             := bgw_collect bgw_analyze
+START_PART_tb_analyze_unit        := bgw_analyze
+START_PART_tb_collect             := bgw_collect
+START_PART_tb_collar_unit         := bgw_collar
+START_PART_tb_march_unit          := bgw_march
+START_PART_tb_regs_unit           := bgw_regs bgw_march
+START_PART_tb_repair_unit         := bgw_repair
+START_PART_bgw_march_order_check  := bgw_march
+START_PART_bgw_signature_check    := bgw_collect bgw_analyze
+START_PART_bgw_tap_core           := bgw_tap_core
+
 # The longest suites come first, so the parallel run ends sooner
 SLICE := $(CURDIR)/dv/tb/bgw_sram_model.sv $(CURDIR)/dv/tb/bgw_fuse_model.sv \
          $(CURDIR)/dv/tb/tb_slice.sv $(RTL_DIR)/bgw_collar.sv
