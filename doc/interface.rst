@@ -370,6 +370,15 @@ Which of several minimum allocations is returned therefore depends on the order
 of the stored entries, so a testbench checks the count and the coverage of a
 result, not its choice.
 
+The search runs for at most a fixed number of cycles, its cap, which the
+block sets above the longest search tree of a bank, so no bank reaches it. A
+search stopped at the cap reports the best allocation found so far as
+``REPAIRED``. That allocation covers every stored fault within the free spares
+but can use more than the fewest spares. When the search has found none yet,
+the outcome is ``IRR_SEARCH`` with no line enabled. The analyzer result of a
+capped search has its ``finished`` flag clear, and every other result has it
+set.
+
 The analysis of a group ends at most 160 cycles after the last compare of its
 session at collar depth 3.
 
