@@ -8,10 +8,12 @@
 module bgw_analyze
   import bgw_pkg::*;
 #(
-    parameter  int unsigned Rs = SpareRows,
-    parameter  int unsigned Cs = SpareIos,
-    localparam int unsigned Np = Rs + Cs,
-    localparam int unsigned Nc = Rs * (Cs - 1) + Cs * (Rs - 1)
+    parameter  int unsigned Rs         = SpareRows,
+    parameter  int unsigned Cs         = SpareIos,
+    localparam int unsigned SplitDepth = 3,
+    parameter  int unsigned SearchCap  = product_cap(Rs, Cs),
+    localparam int unsigned Np         = Rs + Cs,
+    localparam int unsigned Nc         = Rs * (Cs - 1) + Cs * (Rs - 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -35,7 +37,6 @@ module bgw_analyze
   localparam int unsigned Nf = Np + Nc;
   localparam int unsigned IdxW = $clog2(Nf);
   localparam int unsigned CostW = $clog2(Rs + Cs + 1);
-  localparam int unsigned SplitDepth = 3;
   localparam int unsigned NumContexts = 1 << SplitDepth;
   localparam int unsigned NumUnits = NumContexts / 2;
   localparam int unsigned CtxW = SplitDepth;
@@ -56,13 +57,13 @@ module bgw_analyze
     return binomial(a + b + 2, a + 1) - 1;
   endfunction
 
-  function automatic int unsigned largest_subtree();
+  function automatic int unsigned largest_subtree(input int unsigned rows, input int unsigned ios);
     int unsigned largest;
     largest = 0;
     for (int unsigned r = 0; r <= SplitDepth; r++) begin
-      if (r <= Rs && SplitDepth - r <= Cs) begin
-        if (lattice_nodes(Rs - r, Cs - (SplitDepth - r)) > largest) begin
-          largest = lattice_nodes(Rs - r, Cs - (SplitDepth - r));
+      if (r <= rows && SplitDepth - r <= ios) begin
+        if (lattice_nodes(rows - r, ios - (SplitDepth - r)) > largest) begin
+          largest = lattice_nodes(rows - r, ios - (SplitDepth - r));
         end
       end
     end
@@ -70,13 +71,24 @@ module bgw_analyze
   endfunction
 
   // A context takes one node every two cycles, split-depth path included
-  localparam int unsigned SubtreeNodes = largest_subtree();
-  localparam int unsigned WorstSearch = 2 * (SplitDepth + SubtreeNodes) + 2;
-  localparam int unsigned SearchCap = (3 * WorstSearch) >> 1;
+  function automatic int unsigned worst_search(input int unsigned rows, input int unsigned ios);
+    return 2 * (SplitDepth + largest_subtree(rows, ios)) + 2;
+  endfunction
+
+  function automatic int unsigned product_cap(input int unsigned rows, input int unsigned ios);
+    return (3 * worst_search(rows, ios)) >> 1;
+  endfunction
+
+  localparam int unsigned WorstSearch = worst_search(Rs, Cs);
+  localparam int unsigned ProductCap = product_cap(Rs, Cs);
   localparam int unsigned CycleW = $clog2(SearchCap + 1);
 
-  if (WorstSearch > SearchCap) begin : g_cap_check
+  if (WorstSearch > ProductCap) begin : g_cap_check
     $error("search cap below the worst tree");
+  end
+
+  if (SearchCap == 0) begin : g_cap_zero
+    $error("search cap of zero cycles");
   end
 
   // ---------------------------------------------------------------------------
@@ -635,7 +647,12 @@ module bgw_analyze
   `BGW_ASSERT(ReleaseOnce_A, bank_release_o |=> !bank_release_o, clk_i, rst_ni)
   `BGW_ASSERT(ReleaseLoad_A, bank_release_o |-> state_q == StLoad, clk_i, rst_ni)
   `BGW_ASSERT(ReleaseHeld_A, bank_release_o |-> !result_valid_o, clk_i, rst_ni)
-  `BGW_ASSERT(CapNotHit_A, !(state_q == StSearch && cap_hit && !all_done), clk_i, rst_ni)
+
+  // A cap below the worst tree is only built to test the capped outcome
+  if (SearchCap >= WorstSearch) begin : g_cap_not_hit
+    `BGW_ASSERT(CapNotHit_A, !(state_q == StSearch && cap_hit && !all_done), clk_i, rst_ni)
+  end
+
   `BGW_ASSERT_KNOWN(ResultValidKnown_A, result_valid_o, clk_i, rst_ni)
   `BGW_ASSERT_KNOWN(ReleaseKnown_A, bank_release_o, clk_i, rst_ni)
   `BGW_ASSUME(BankHeld_M, bank_valid_i && !bank_release_o |=> bank_valid_i, clk_i, rst_ni)
