@@ -53,6 +53,7 @@ $(eval $(call suite,collar_unit_tag,tb_collar_unit,unit.test_collar_unit,$(RTL_D
 $(eval $(call suite,collar_unit_pad,tb_collar_unit,unit.test_collar_unit,$(RTL_DIR)/bgw_collar.sv $(CURDIR)/dv/tb/tb_collar_unit.sv -GGroup=5 -GDepth=2 -GReadLat=1 -GReadLatMax=3))
 $(eval $(call suite,analyze_smoke,tb_analyze_unit,unit.test_analyze_smoke,$(CURDIR)/dv/tb/tb_analyze_unit.sv))
 $(eval $(call suite,analyze_smoke_small,tb_analyze_unit,unit.test_analyze_smoke,$(CURDIR)/dv/tb/tb_analyze_unit.sv -GRs=2 -GCs=2))
+$(eval $(call suite,analyze_cap,tb_analyze_unit,unit.test_analyze_cap,$(CURDIR)/dv/tb/tb_analyze_unit.sv -GSearchCap=12))
 $(eval $(call suite,collect,tb_collect,unit.test_collect_smoke,$(CURDIR)/dv/tb/tb_collect.sv))
 $(eval $(call suite,collect_small,tb_collect,unit.test_collect_smoke,$(CURDIR)/dv/tb/tb_collect.sv -GRs=2 -GCs=2))
 

@@ -163,7 +163,11 @@ valid in cycle 78. The search therefore runs for at most 76 cycles (cycles 2 to
 77). The cap stops the search after ``SearchCap = 3 * 76 / 2 = 114`` cycles, so
 the worst tree ends 38 cycles before the cap and the ``finished`` flag is 0
 only if the analysis logic has failed. The RTL derives both figures from
-``Rs`` and ``Cs`` and stops elaboration if the worst tree exceeds the cap.
+``Rs`` and ``Cs`` and stops elaboration if the worst tree exceeds this default.
+``SearchCap`` is a parameter so that the unit test can build a smaller cap and
+reach it. A capped search ends ``SearchCap + 2`` cycles after the bank is
+first seen and reports the best solution held at that point, or
+``IRR_SEARCH`` when there is none.
 
 The latencies counted from the cycle in which ``bank_valid_i`` is first seen
 high are listed below.
@@ -214,7 +218,7 @@ Assertion             Property
 ``ReleaseOnce_A``     ``bank_release_o`` is a one-cycle pulse
 ``ReleaseLoad_A``     The bank is released only in the load cycle
 ``ReleaseHeld_A``     No bank is released while a result is held
-``CapNotHit_A``       The search never reaches the cap
+``CapNotHit_A``       The search never reaches a cap at or above the worst tree
 ``PushRoom_A``        A context never pushes onto a full stack
 ``NodeUncovered_A``   A node being expanded has an uncovered fault
 ``RowsBound_A``       A node never holds more rows than are free
@@ -230,5 +234,14 @@ The smoke test (``dv/tests/unit/test_analyze_smoke.py`` on the wrapper
 maps covering the branch order, exhausted spares, a committed row and an
 unsolvable map, and at Rs = Cs = 4 both maps of the search-cap finding, which
 must return their only 8-spare repair with ``finished`` set. It runs at
-Rs = Cs = 4 and, with its two cap maps left out, at Rs = Cs = 2. The path that
-stops at the cap cannot be reached by any bank, so it is not exercised.
+Rs = Cs = 4 and, with its two cap maps left out, at Rs = Cs = 2.
+
+No bank reaches the product's cap, so the cap test
+(``dv/tests/unit/test_analyze_cap.py``, suite ``analyze_cap``) builds the
+wrapper with ``SearchCap = 12``. It sends 400 random maps of the collection
+model near the spare limits, and checks each finished result against the
+exhaustive solver and each capped one for its latency, its status, no line
+enabled without a solution, and a repair that covers every stored fault within
+the free spares. It then alternates the first map of the search-cap finding,
+which is capped, with maps that finish at once. With seed 1, 148 of the 400
+maps reach the cap, 17 of them with a solution.
