@@ -186,11 +186,14 @@ module bgw_tap
   assign issue       = (state_q == UpdateDr) && (dr_sel == SelAccess)
                     && dr_shift_q[AccessBit] && capture_done_q;
 
+  // The result is reset because Capture-DR shows it before any access completes
   always_ff @(posedge tck_i or negedge trst_ni) begin
     if (!trst_ni) begin
       req_q          <= 1'b0;
       pending_q      <= 1'b0;
       capture_done_q <= 1'b0;
+      result_err_q   <= 1'b0;
+      result_rdata_q <= '0;
     end else begin
       if ((state_q == CaptureDr) && (dr_sel == SelAccess)) begin
         capture_done_q <= access_done;
@@ -204,6 +207,11 @@ module bgw_tap
       end else if (!req_q && !ack_tck) begin
         pending_q <= 1'b0;
       end
+
+      if (req_q && ack_tck) begin
+        result_err_q   <= core_err;
+        result_rdata_q <= core_rdata;
+      end
     end
   end
 
@@ -212,10 +220,6 @@ module bgw_tap
       payload_write_q <= dr_shift_q[WriteBit];
       payload_addr_q  <= dr_shift_q[RegDataW+:RegAddrW];
       payload_wdata_q <= dr_shift_q[RegDataW-1:0];
-    end
-    if (req_q && ack_tck) begin
-      result_err_q   <= core_err;
-      result_rdata_q <= core_rdata;
     end
   end
 

@@ -30,9 +30,11 @@ Register            Meaning
 ``done`` is ``!pending_q && !ack``, where ``ack`` is the synchronized
 acknowledge. An access is issued in Update-DR when the issue bit is set and
 ``capture_done_q`` is set, so a scan that captured ``done = 0`` never issues.
-The payload (write, address, data) and the result (error, read data) carry no
-reset and are loaded only on issue and on completion, so a reset of either
-domain cannot change a value the other domain is about to sample.
+The payload (write, address, data) carries no reset and is loaded only on
+issue, and the core side loads its result (error, read data) only on
+completion, so a reset of either domain cannot change a value the other domain
+is about to sample. The result kept on the test clock side is cleared by a TAP
+reset, because Capture-DR loads it while no access has completed yet.
 
 2 Core side
 ===========
