@@ -250,3 +250,17 @@ about 25 core cycles a second, far below the simulator, so the slice suites
 have not completed under Verilator. ``make coverage`` is therefore not part of
 ``make ci`` yet, and the figures and the cover points of ``bgw_top``,
 ``bgw_tap`` and the resets have not been measured.
+
+4.4 Start state
+---------------
+
+Every cocotb suite starts the design under test from random contents and then
+applies reset as the interface specification describes in section 3. Each
+register and memory word of the design (``bgw_top`` and the collars on the
+slice, the unit on a unit testbench, as named by ``START_PART_<toplevel>`` in
+``dv/suites.mk``) is drawn from the suite's seed, or from ``START_SEED`` when it
+is given, while the testbench and its models stay four-state. A register
+without reset therefore holds an arbitrary value after reset, and no output or
+decision may depend on it before it is written. The draw is made once, so only
+the first test of a run starts from it, and the later tests start from the
+state that the test before them left.
