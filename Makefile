@@ -136,5 +136,16 @@ pnr:
 	done
 	$(PYTHON) pnr/table.py $(PNR_DIR) $(PNR_UNITS)
 
+# -----------------------------------------------------------------------------
+# Equivalence proof of mutant M26 with the repair unit, outside CI
+.PHONY: prove-m26
+
+prove-m26:
+	rm -rf $(BUILD)/m26
+	mkdir -p $(BUILD)/m26
+	cp -r rtl $(BUILD)/m26/gold
+	$(PYTHON) dv/mutants/mutants.py apply M26 $(BUILD)/m26/gate
+	cd $(BUILD)/m26 && TMPDIR=/tmp eqy -f -j 2 $(CURDIR)/dv/mutants/m26.eqy
+
 clean:
 	rm -rf $(BUILD)

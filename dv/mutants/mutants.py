@@ -13,6 +13,7 @@ run   applies each row of the enabled units to a copy of rtl/ and runs the
 relocate  updates the line numbers of rows whose line was moved by an edit.
           A moved line is found by its exact text where that text occurs
           once in the file, by run as well.
+apply     writes a copy of rtl/ with one row applied, for an equivalence proof.
 """
 
 import argparse
@@ -220,20 +221,41 @@ def relocate(args):
     return 0
 
 
+def copy_mutant(row, dest):
+    """Copy rtl/ to dest with the row applied; False when its line is gone."""
+    if dest.exists():
+        shutil.rmtree(dest)
+    shutil.copytree(ROOT / "rtl", dest)
+    target = dest / Path(row["file"]).relative_to("rtl")
+    lines = target.read_text().splitlines(keepends=True)
+    index = locate(row, lines)
+    if index is None:
+        return False
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    return True
+
+
+def apply(args):
+    """Write a copy of rtl/ with one row applied, for a proof outside the table's tests."""
+    rows = [row for row in read_table() if row["id"] == args.id]
+    if not rows:
+        print(f"{args.id}: no such row")
+        return 1
+    if not copy_mutant(rows[0], Path(args.dest).resolve()):
+        print(f"{args.id}: line gone ({rows[0]['file']}:{rows[0]['line']})")
+        return 1
+    return 0
+
+
 def run_one(row):
     """Apply one row to a copy of rtl/ and run its test; returns (verdict, text)."""
     work = ROOT / "build" / "mutants" / row["id"]
     if work.exists():
         shutil.rmtree(work)
-    shutil.copytree(ROOT / "rtl", work / "rtl")
-    target = work / row["file"]
-    lines = target.read_text().splitlines(keepends=True)
-    index = locate(row, lines)
-    if index is None:
+    if not copy_mutant(row, work / "rtl"):
         return "broken", f"{row['id']}: line gone ({row['file']}:{row['line']})"
-    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"] + "\n"
-    target.write_text("".join(lines))
     command = ["make", "--no-print-directory", f"test-{row['suite']}",
                f"RTL_DIR={work / 'rtl'}", f"BUILD={work / 'build'}",
                f"TEST_FILTER={row['test']}"]
@@ -284,12 +306,17 @@ def main():
     p_run.add_argument("--only", nargs="*")
     p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     sub.add_parser("relocate")
+    p_apply = sub.add_parser("apply")
+    p_apply.add_argument("id")
+    p_apply.add_argument("dest")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
         return 0
     if args.command == "relocate":
         return relocate(args)
+    if args.command == "apply":
+        return apply(args)
     return run(args)
 
 
