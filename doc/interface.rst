@@ -760,7 +760,9 @@ bit 32 and ``err`` in bit 33, with zeros above.
 rising edge of ``tck_i`` that leaves Update-DR, and only if ``issue`` is set and
 the same scan's Capture-DR saw ``done = 1``. Otherwise the update is ignored and the earlier result is kept.
 An issued access clears ``done`` until the core's acknowledge has been
-synchronized back, and its outcome is decided in the core domain alone.
+synchronized back, and its outcome is decided in the core domain alone. A TAP
+reset clears the kept read data and ``err`` to 0, so Capture-DR loads zeros in
+these fields until an access completes after the reset.
 
 8.4 Status register
 -------------------

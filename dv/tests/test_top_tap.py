@@ -901,6 +901,31 @@ async def test_tap_reset_alone(dut):
 
 
 @part("reset")
+async def test_access_result_after_tap_reset(dut):
+    """REG_ACCESS captures done, no error and zero read data after a TAP reset."""
+    bench = Bench(dut)
+    tap = await bench.start()
+    regs = bench.env.regs
+    problems = []
+
+    # no access since the reset
+    rdata, done, err = await tap.reg_scan()
+    if (rdata, done, err) != (0, 1, 0):
+        problems.append(f"first scan after reset: rdata 0x{rdata:08x} done {done} err {err}")
+
+    # a completed read is kept until the next TAP reset clears it
+    rdata, err = await tap.read(regs.ID_OFFSET)
+    if rdata != regs.ID_VALUE or err:
+        problems.append(f"read of ID: rdata 0x{rdata:08x} err {err}")
+    await tap.trst(cycles=3)
+    rdata, done, err = await tap.reg_scan()
+    if (rdata, done, err) != (0, 1, 0):
+        problems.append(f"first scan after a TAP reset that followed a read: rdata 0x{rdata:08x} "
+                        f"done {done} err {err}")
+    report(problems)
+
+
+@part("reset")
 async def test_core_reset_alone(dut):
     """A core reset in mid-session with TAP traffic leaves the TAP working."""
     bench = Bench(dut)
