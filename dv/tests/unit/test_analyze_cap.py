@@ -15,7 +15,7 @@ from unit.test_analyze_smoke import Bank, analyze, start
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 
-# A capped result is valid this many cycles after the cap (design, cycle budget)
+# A capped result is valid this many cycles after the cap (analyzer design, section 3)
 CAP_LATENCY = 2
 
 MAPS = 400
