@@ -9,7 +9,7 @@ module bgw_sram_model #(
   parameter int unsigned  ReadLat  = 1,
   localparam int unsigned AddrW    = $clog2(Words),
   localparam int unsigned RepW     = 76,
-  localparam int unsigned FaultIdW = 3,
+  localparam int unsigned FaultIdW = 6,
   localparam int unsigned PhysW    = 10
 ) (
   input  logic                clk_i,
@@ -120,6 +120,9 @@ module bgw_sram_model #(
   bit [3:0]       f_param [NumFaults];
   bit             any_fault;
 
+  // Entries at and above fault_top are empty, so the searches stop there
+  bit [FaultIdW:0] fault_top;
+
   // Read-after-write state, valid for the cycle after the write only
   bit [NumFaults-1:0] raw_armed;
   bit [NumFaults-1:0] raw_next;
@@ -132,7 +135,7 @@ module bgw_sram_model #(
       if (row_win[k] && row_addr[k] == row) phys = Rows + k;
     end
     if (any_fault) begin
-      for (int f = 0; f < NumFaults; f++) begin
+      for (int f = 0; f < fault_top; f++) begin
         if (f_kind[f] == KindDecoder && !f_param[f][0] && f_row[f] == phys) begin
           phys = f_arow[f];
           break;
@@ -169,7 +172,7 @@ module bgw_sram_model #(
     end
 
     if (any_fault) begin
-      for (int f = 0; f < NumFaults; f++) begin
+      for (int f = 0; f < fault_top; f++) begin
         if (f_kind[f] != KindNone && f_kind[f] != KindCoupling && f_kind[f] != KindDecoder &&
             f_row[f] == prow && f_col[f][1:0] == mux) begin
           bit_pos = f_col[f] >> 2;
@@ -195,7 +198,7 @@ module bgw_sram_model #(
 
     // Coupling acts after the aggressor's word has been stored
     if (any_fault) begin
-      for (int f = 0; f < NumFaults; f++) begin
+      for (int f = 0; f < fault_top; f++) begin
         if (f_kind[f] == KindCoupling && f_arow[f] == prow && f_acol[f][1:0] == mux) begin
           bit_pos = f_acol[f] >> 2;
           if (bit_pos < Width && wmask[bit_pos] && old_word[bit_pos] != new_word[bit_pos]) begin
@@ -228,7 +231,7 @@ module bgw_sram_model #(
     int unsigned bit_pos;
     word = (prow < PhysRows) ? mem[prow*Mux+mux] : '0;
     if (any_fault) begin
-      for (int f = 0; f < NumFaults; f++) begin
+      for (int f = 0; f < fault_top; f++) begin
         if (f_row[f] == prow && f_col[f][1:0] == mux) begin
           bit_pos = f_col[f] >> 2;
           if (bit_pos < Width) begin
@@ -262,6 +265,7 @@ module bgw_sram_model #(
       for (int i = 0; i < PhysRows * Mux; i++) mem[i] = '0;
       for (int f = 0; f < NumFaults; f++) f_kind[f] = KindNone;
       any_fault = 1'b0;
+      fault_top = 0;
     end else begin
       if (fault_we_i) begin
         f_kind[fault_index_i]  = fault_kind_i;
@@ -271,7 +275,13 @@ module bgw_sram_model #(
         f_acol[fault_index_i]  = fault_acol_i;
         f_param[fault_index_i] = fault_param_i;
         any_fault = 1'b0;
-        for (int f = 0; f < NumFaults; f++) if (f_kind[f] != KindNone) any_fault = 1'b1;
+        fault_top = 0;
+        for (int f = 0; f < NumFaults; f++) begin
+          if (f_kind[f] != KindNone) begin
+            any_fault = 1'b1;
+            fault_top = (FaultIdW + 1)'(f + 1);
+          end
+        end
       end
       if (ce_i) begin
         row  = addr_i >> 2;
@@ -280,7 +290,7 @@ module bgw_sram_model #(
         if (we_i) begin
           write_word(prow, mux, wdata_i);
           if (any_fault) begin
-            for (int f = 0; f < NumFaults; f++) begin
+            for (int f = 0; f < fault_top; f++) begin
               if (f_kind[f] == KindDecoder && f_param[f][0] && f_row[f] == prow) begin
                 write_word(f_arow[f], mux, wdata_i);
               end

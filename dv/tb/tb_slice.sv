@@ -45,7 +45,7 @@ module tb_slice
   // Macro fault tables
   input  logic                          fault_we_i,
   input  logic [MacroW-1:0]             fault_macro_i,
-  input  logic [2:0]                    fault_index_i,
+  input  logic [5:0]                    fault_index_i,
   input  logic [3:0]                    fault_kind_i,
   input  logic [9:0]                    fault_row_i,
   input  logic [9:0]                    fault_col_i,

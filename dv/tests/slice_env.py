@@ -49,12 +49,13 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 
 from model.march_model import (
-    MARCH_C_MINUS, FailReport, Fault, MacroModel, decode_repair, geometry,
+    FAULT_NONE, MARCH_C_MINUS, FailReport, Fault, MacroModel, decode_repair, geometry,
     latency, session_ops,
 )
 
 CLK_PERIOD_PS = 1666
 FUSE_WORDS = 128
+FAULT_ENTRIES = 64
 TCK_PERIOD_PS = 20000
 
 # -----------------------------------------------------------------------------
@@ -330,7 +331,7 @@ class SliceEnv:
     * start, reset, core_reset, ensure_ready, cycles
     * apb_write, apb_read (return PSLVERR), write, read (check PSLVERR),
       status, command, wait_idle, fuse_load, program, run, wait_for_op
-    * clear_macros, inject, inject_all, cell (plain function)
+    * clear_macros, inject, inject_all, load_faults, cell (plain function)
     * repair_state, fuse_write, fuse_refuse, fuse_read, fuse_clear
     * win_read, win, macro_model, check_session_reports (plain function)
     """
@@ -345,6 +346,7 @@ class SliceEnv:
         self.read_lat_max = None
         self.latency = None
         self._started = False
+        self._fault_top = None
 
     # -------------------------------------------------------------------------
     # Start and reset
@@ -564,9 +566,13 @@ class SliceEnv:
         self.dut.mem_clear_i.value = 1
         await FallingEdge(self.dut.clk_i)
         self.dut.mem_clear_i.value = 0
+        self._fault_top = {}
 
     async def inject(self, macro, index, fault):
         """Write ``fault`` (a :class:`model.march_model.Fault`) into entry ``index``."""
+        assert 0 <= index < FAULT_ENTRIES, f"fault entry {index} outside the table"
+        if self._fault_top is not None:
+            self._fault_top[macro] = max(self._fault_top.get(macro, 0), index + 1)
         dut = self.dut
         await FallingEdge(dut.clk_i)
         dut.fault_we_i.value = 1
@@ -586,6 +592,23 @@ class SliceEnv:
         for macro, entries in faults.items():
             for index, fault in enumerate(entries):
                 await self.inject(macro, index, fault)
+
+    async def load_faults(self, macro, faults):
+        """Make ``faults`` the whole fault table of a macro.
+
+        Entries beyond the new list are emptied: those written since the
+        last :meth:`clear_macros`, or all of them before this environment's
+        first clear. Load every fault of a session before it starts.
+        """
+        assert len(faults) <= FAULT_ENTRIES, f"macro {macro}: {len(faults)} faults"
+        if self._fault_top is None:
+            top = FAULT_ENTRIES
+        else:
+            top = self._fault_top.get(macro, 0)
+        for index, fault in enumerate(faults):
+            await self.inject(macro, index, fault)
+        for index in range(len(faults), top):
+            await self.inject(macro, index, Fault(FAULT_NONE, 0, 0))
 
     @staticmethod
     def cell(addr, io):
@@ -713,5 +736,5 @@ def decode_active(reg):
     return decode_repair(reg)
 
 
-__all__ = ["SliceEnv", "Regs", "TestPathMonitor", "Session", "Req", "Report", "ApbDone",
+__all__ = ["SliceEnv", "Regs", "FAULT_ENTRIES", "TestPathMonitor", "Session", "Req", "Report", "ApbDone",
            "Fault", "FailReport", "decode_active"]

@@ -15,7 +15,6 @@ from model.march_model import (
 from model.solver import covers, tree_nodes
 from slice_env import SliceEnv
 
-FAULT_ENTRIES = 8
 ANALYSIS_BUDGET = 160
 
 # Read operations of March C- on a data group, by element: word a is read at
@@ -51,31 +50,13 @@ def points_of(reports):
 
 
 # -----------------------------------------------------------------------------
-# Fault schedules
+# Modelled reports
 # -----------------------------------------------------------------------------
-class Schedule:
-    """Fault table of one macro over a session: (op index, entries) steps.
-
-    The first step is at op 0 and is injected before the session starts.
-    Later steps replace the whole table while the session runs, so more
-    faults than the table holds can be reported in one session.
-    """
-
-    def __init__(self, steps):
-        self.steps = sorted(steps, key=lambda s: s[0])
-
-    def model_reports(self, words, bits, repair, ops, shifts=None):
-        """Op index -> FailReport, with step k applied at ``shifts[k]`` if given."""
-        model = MacroModel(words, bits, self.steps[0][1], repair)
-        model.idle()
-        starts = [s[0] for s in self.steps] if shifts is None else shifts
-        bounds = starts[1:] + [len(ops)]
-        reports = {}
-        for k, (start, end) in enumerate(zip(starts, bounds)):
-            model.faults = list(self.steps[k][1])
-            for index, rep in model.run(ops[start:end]).items():
-                reports[start + index] = rep
-        return reports
+def model_reports(words, bits, repair, ops, faults):
+    """Op index -> FailReport of a session with ``faults`` loaded before it."""
+    model = MacroModel(words, bits, faults, repair)
+    model.idle()
+    return model.run(ops)
 
 
 def children_absorbed(reports, rows, ios):
@@ -102,26 +83,23 @@ def bank_of(reports, ar=4, ac=4, macro=0):
 # Storage fill: four row lines and four I/O lines of four faults each, so the
 # bank holds exactly 8 parents and 24 children. The repeated point (5, 13) is
 # a stuck-at-1 at mux 0 and a stuck-at-0 at mux 1 of one row and I/O, so it
-# fails in every read element of March C-.
+# fails in every read element of March C-. The stuck-at-1 cells are first
+# reported in e1 and the stuck-at-0 cells in e2.
 REPEATED = [sa1(5, 13, 0), sa0(5, 13, 1)]
-FILL_BATCHES = [
-    # (op index of the swap, faults); reported in e1, e1, e2, e3, e4, e5
-    (0, [sa1(5, 10), sa1(5, 11), sa1(5, 12, 2), sa1(8, 100), sa1(15, 101), sa1(25, 102)]),
-    (1700, [sa1(180, 14), sa1(180, 15), sa1(180, 16), sa1(180, 17),
-            sa1(160, 103), sa1(190, 100)]),
-    (3000, [sa0(60, 101), sa0(70, 102), sa0(80, 103), sa0(90, 100), sa0(100, 101),
-            sa0(110, 102)]),
-    (4600, [sa1(240, 18), sa1(240, 19), sa1(240, 20), sa1(240, 21),
-            sa1(210, 103), sa1(230, 103)]),
-    (6200, [sa0(30, 22), sa0(30, 23), sa0(30, 24), sa0(30, 25), sa0(35, 100), sa0(38, 101)]),
-    (9600, [sa1(250, 102)]),
+FILL_LINES = [
+    sa1(5, 10), sa1(5, 11), sa1(5, 12, 2), sa1(8, 100), sa1(15, 101), sa1(25, 102),
+    sa1(180, 14), sa1(180, 15), sa1(180, 16), sa1(180, 17), sa1(160, 103), sa1(190, 100),
+    sa0(60, 101), sa0(70, 102), sa0(80, 103), sa0(90, 100), sa0(100, 101), sa0(110, 102),
+    sa1(240, 18), sa1(240, 19), sa1(240, 20), sa1(240, 21), sa1(210, 103), sa1(230, 103),
+    sa0(30, 22), sa0(30, 23), sa0(30, 24), sa0(30, 25), sa0(35, 100), sa0(38, 101),
+    sa1(250, 102),
 ]
 FILL_ROWS = {5, 180, 240, 30}
 FILL_IOS = {100, 101, 102, 103}
 
 
-def fill_schedule():
-    return Schedule([(op, REPEATED + faults) for op, faults in FILL_BATCHES])
+def fill_faults():
+    return REPEATED + FILL_LINES
 
 
 # First map of the search-cap finding, in stored order, and the second one
@@ -129,21 +107,20 @@ DR1_FIRST = [(0, 6), (1, 1), (2, 4), (2, 5), (3, 4), (3, 5), (4, 3), (4, 8), (5,
              (5, 7), (6, 7), (7, 3), (8, 3), (9, 1), (9, 6), (9, 7), (9, 8)]
 DR1_SECOND = [(1, 1), (1, 3), (2, 2), (2, 4), (3, 3), (4, 4), (5, 5), (5, 15), (6, 6), (6, 16),
               (7, 7), (7, 17), (8, 8), (8, 18), (11, 1), (12, 2), (13, 3), (14, 4)]
-DR1_SWAPS = (2000, 5000)
 
 
-def dr1_schedule(points):
+def dr1_faults(points):
     """Eight points reported in e1, eight in e2 and two in e3, in row order.
 
     Every cell sits at mux 0, so a row's points share one report and arrive
-    by ascending I/O, and the bank stores the map in the order listed.
+    by ascending I/O, and the bank stores the map in the order listed (the
+    last two in the descending row order of e3). Those two are coupling
+    victims of the next word, which forces them to 1 when it falls in e2,
+    so they fail in the e3 read alone.
     """
     first, second, third = points[:8], points[8:16], points[16:]
-    return Schedule([
-        (0, [sa1(r, c) for r, c in first]),
-        (DR1_SWAPS[0], [sa0(r, c) for r, c in second]),
-        (DR1_SWAPS[1], [sa1(r, c) for r, c in third]),
-    ])
+    return ([sa1(r, c) for r, c in first] + [sa0(r, c) for r, c in second]
+            + [coupling(r, c, 0, 1, CF_FALL | CF_FORCE1) for r, c in third])
 
 
 # -----------------------------------------------------------------------------
@@ -169,9 +146,7 @@ async def ready_env(dut, groups):
 
 async def load_table(env, macro, faults):
     """Write a macro's whole fault table, unused entries cleared."""
-    assert len(faults) <= FAULT_ENTRIES, f"macro {macro}: {len(faults)} faults"
-    for index in range(FAULT_ENTRIES):
-        await env.inject(macro, index, faults[index] if index < len(faults) else NONE)
+    await env.load_faults(macro, faults)
 
 
 async def start_run(env, group_mask, repair):
@@ -185,26 +160,6 @@ async def first_op(env, group, mark):
     await env.wait_for_op(group, count=1, poll=1)
     sessions = [s for s in env.mon.sessions(since=mark) if s.group == group]
     return sessions[0].first_cycle
-
-
-async def play(env, group, schedules, first_cycle):
-    """Apply the later steps of each slot's schedule at their op indices.
-
-    Returns, for each step after the first, the cycles [start, end] over
-    which its table writes were made.
-    """
-    times = []
-    for step in range(1, max(len(s.steps) for s in schedules.values())):
-        op = max(s.steps[step][0] for s in schedules.values() if step < len(s.steps))
-        wait = first_cycle + op - env.mon.cycle
-        assert wait > 0, f"step {step} at op {op} is already past"
-        await ClockCycles(env.dut.clk_i, wait)
-        start = env.mon.cycle
-        for slot, schedule in schedules.items():
-            if step < len(schedule.steps):
-                await load_table(env, 8 * group + slot, schedule.steps[step][1])
-        times.append((start, env.mon.cycle))
-    return times
 
 
 def compare_reports(env, first_cycle, expected, last_op, errors, what):
@@ -364,9 +319,9 @@ async def repeated_fault_full_storage(dut):
     errors = []
     words, bits, _ = geometry(group)
     ops = session_ops(MARCH_C_MINUS, 1, words)
-    schedule = fill_schedule()
+    faults = fill_faults()
     _, active = await env.repair_state(macro)
-    planned = schedule.model_reports(words, bits, active, ops)
+    planned = model_reports(words, bits, active, ops, faults)
     bank = bank_of(planned, macro=macro)
     outcome = bank.outcome()
     points = points_of(planned.values())
@@ -380,23 +335,13 @@ async def repeated_fault_full_storage(dut):
     assert elements == [1, 2, 3, 4, 5], elements
     assert outcome.cover == (FILL_ROWS, FILL_IOS), outcome
 
-    await load_table(env, macro, schedule.steps[0][1])
+    await load_table(env, macro, faults)
     mark = env.mon.cycle
     await start_run(env, 1 << group, repair=True)
     first_cycle = await first_op(env, group, mark)
-    times = await play(env, group, {slot: schedule}, first_cycle)
     status = await env.wait_idle()
-
-    # The table writes must fall where the plan put them
-    shifts = [0] + [start - first_cycle for start, _ in times]
-    late = [0] + [end - first_cycle + 2 * env.depth + 4 for _, end in times]
-    early = [0] + [start - first_cycle - 2 * env.depth - 4 for start, _ in times]
-    for bound in (early, late):
-        if schedule.model_reports(words, bits, active, ops, bound) != planned:
-            errors.append(f"fault table writes at cycles {times} change the modelled reports")
     compare_reports(env, first_cycle, {(op, slot): rep for op, rep in planned.items()},
                     len(ops) - 1, errors, "session")
-    dut._log.info(f"table steps at ops {shifts[1:]}")
     sessions = env.mon.sessions(since=mark)
     retest_clean(env, sessions, group, errors)
     if not status & env.regs.STATUS_PASS:
@@ -493,7 +438,7 @@ async def first_shift(env, group, since, horizon):
     return None
 
 
-async def dr1_session(env, group, schedules):
+async def dr1_session(env, group, maps):
     """One repair run of the group with the DR-1 maps.
 
     Returns the first op's cycle, the cycle the marker is due on fail_i, the
@@ -502,17 +447,16 @@ async def dr1_session(env, group, schedules):
     """
     words, _, _ = geometry(group)
     ops = len(session_ops(MARCH_C_MINUS, 1, words))
-    for slot, schedule in schedules.items():
-        await load_table(env, 8 * group + slot, schedule.steps[0][1])
+    for slot, faults in maps.items():
+        await load_table(env, 8 * group + slot, faults)
     mark = env.mon.cycle
     await start_run(env, 1 << group, repair=True)
     first_cycle = await first_op(env, group, mark)
-    times = await play(env, group, schedules, first_cycle)
     marker = first_cycle + ops - 1 + env.latency
     watch = cocotb.start_soon(first_shift(env, group, marker - 8, 4000))
     await env.wait_idle()
     shift = await watch
-    env.dut._log.info(f"first op {first_cycle}, table steps {times}, marker due on fail_i in "
+    env.dut._log.info(f"first op {first_cycle}, marker due on fail_i in "
                       f"cycle {marker}, chain shift from cycle {shift}")
     return first_cycle, marker, shift, mark
 
@@ -525,11 +469,12 @@ async def analysis_latency_worst_map(dut):
     errors = []
     words, bits, _ = geometry(group)
     ops = session_ops(MARCH_C_MINUS, 1, words)
-    schedules = {0: dr1_schedule(DR1_FIRST), 1: dr1_schedule(DR1_SECOND)}
+    listed = {0: DR1_FIRST, 1: DR1_SECOND}
+    maps = {slot: dr1_faults(points) for slot, points in listed.items()}
     plans = {}
-    for slot, schedule in schedules.items():
+    for slot, faults in maps.items():
         _, active = await env.repair_state(8 * group + slot)
-        planned = schedule.model_reports(words, bits, active, ops)
+        planned = model_reports(words, bits, active, ops, faults)
         bank = bank_of(planned, macro=8 * group + slot)
         stored = [(p.row, p.io) for p in bank.parents] + [c.point for c in bank.children]
         nodes = tree_nodes(stored, {(p.row, p.io) for p in bank.parents}, 4, 4, False)
@@ -542,7 +487,7 @@ async def analysis_latency_worst_map(dut):
                       f"full tree {nodes[0]} nodes, first solution at node {nodes[2]}")
 
     # The group's chain starts shifting once the results are merged
-    first_cycle, marker, shift, mark = await dr1_session(env, group, schedules)
+    first_cycle, marker, shift, mark = await dr1_session(env, group, maps)
     expected = {(op, slot): rep for slot in plans for op, rep in plans[slot][0].items()}
     compare_reports(env, first_cycle, expected, len(ops) - 1, errors, "session")
     returned = sorted(r.slot for r in env.mon.reports_between(marker, marker) if r.report.eos)
