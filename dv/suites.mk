@@ -17,8 +17,14 @@ START_PART_bgw_signature_check    := bgw_collect bgw_analyze
 START_PART_bgw_tap_core           := bgw_tap_core
 
 # The longest suites come first, so the parallel run ends sooner
-SLICE := $(CURDIR)/dv/tb/bgw_sram_model.sv $(CURDIR)/dv/tb/bgw_fuse_model.sv \
-         $(CURDIR)/dv/tb/tb_slice.sv $(RTL_DIR)/bgw_collar.sv
+SLICE_TB := $(CURDIR)/dv/tb/bgw_sram_model.sv $(CURDIR)/dv/tb/bgw_fuse_model.sv \
+            $(CURDIR)/dv/tb/bgw_func_traffic.sv $(CURDIR)/dv/tb/tb_slice.sv \
+            $(RTL_DIR)/bgw_collar.sv
+
+# Functional traffic on every macro, with a scoreboard per macro
+FUNC_TRAFFIC ?= 0
+TRAFFIC      := +func_traffic=1 +func_seed=$(SEED)
+SLICE        := $(SLICE_TB) +func_traffic=$(FUNC_TRAFFIC) +func_seed=$(SEED)
 
 # Repair delivery on the slice, split to keep each run short
 $(eval $(call suite,repair_boot_tb,tb_slice,test_top_repair,$(SLICE) -GDepth=1 +repair_part=boot))
@@ -35,6 +41,10 @@ $(eval $(call suite,slice_d3,tb_slice,test_top_path,$(SLICE) -GDepth=3))
 # The TAP on the slice
 $(eval $(call suite,tap_tb,tb_slice,test_top_tap,$(SLICE) -GDepth=1 +tap_part=main))
 $(eval $(call suite,tap_reset_tb,tb_slice,test_top_tap,$(SLICE) -GDepth=1 +tap_part=reset))
+
+# Sessions under functional traffic at collar depths 1 and 3
+$(eval $(call suite,func_d1,tb_slice,test_top_func,$(SLICE_TB) -GDepth=1 $(TRAFFIC)))
+$(eval $(call suite,func_d3,tb_slice,test_top_func,$(SLICE_TB) -GDepth=3 $(TRAFFIC)))
 
 # Collection and analysis on the slice
 $(eval $(call suite,corner_d1,tb_slice,test_top_corner,$(SLICE) -GDepth=1))

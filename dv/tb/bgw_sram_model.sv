@@ -29,8 +29,9 @@ module bgw_sram_model #(
   output logic [RepW-1:0]     rep_reg_o,
   output logic [RepW-1:0]     rep_active_o,
 
-  // Fault table and array clear
+  // Fault table, array clear and array scrub
   input  logic                clear_i,
+  input  logic                scrub_i,
   input  logic                fault_we_i,
   input  logic [FaultIdW-1:0] fault_index_i,
   input  logic [3:0]          fault_kind_i,
@@ -299,6 +300,11 @@ module bgw_sram_model #(
         end else begin
           rd_data = read_word(prow, mux);
         end
+      end
+
+      // The scrub follows the access, so the array is zero after the edge
+      if (scrub_i) begin
+        for (int i = 0; i < PhysRows * Mux; i++) mem[i] = '0;
       end
     end
     raw_armed = raw_next;

@@ -75,7 +75,15 @@ module tb_slice
   output logic                          fuse_pg_req_o,
   output logic [FuseAddrW-1:0]          fuse_pg_addr_o,
   output logic [FuseWordW-1:0]          fuse_pg_data_o,
-  output logic                          fuse_pg_ack_o
+  output logic                          fuse_pg_ack_o,
+
+  // Functional traffic
+  output logic                          func_traffic_o,
+  output logic [31:0]                   func_reads_checked_o,
+  output logic [31:0]                   func_writes_o,
+  output logic [31:0]                   func_dropped_o,
+  output logic [31:0]                   func_hold_cycles_o,
+  output logic [31:0]                   func_errors_o
 );
 
   assign cfg_depth_o        = 2'(Depth);
@@ -174,6 +182,46 @@ module tb_slice
   end
 
   // ---------------------------------------------------------------------------
+  // Functional traffic, on with +func_traffic=1 and seeded by +func_seed
+  // ---------------------------------------------------------------------------
+  localparam int unsigned Latency = 2 * Depth + ReadLatMax + 3;
+
+  logic        traffic_en;
+  logic [63:0] traffic_seed;
+  logic [31:0] macro_reads   [NumMacros];
+  logic [31:0] macro_writes  [NumMacros];
+  logic [31:0] macro_dropped [NumMacros];
+  logic [31:0] macro_holds   [NumMacros];
+  logic [31:0] macro_errors  [NumMacros];
+
+  initial begin
+    int unsigned on;
+    longint unsigned seed;
+    if (!$value$plusargs("func_traffic=%d", on)) on = 0;
+    if (!$value$plusargs("func_seed=%d", seed)) seed = 1;
+    traffic_en   = on != 0;
+    traffic_seed = 64'(seed) + 64'h1;
+  end
+
+  // Summed once a cycle, because a sum over every change would run 136 times
+  always @(negedge clk_i) begin
+    func_reads_checked_o = '0;
+    func_writes_o        = '0;
+    func_dropped_o       = '0;
+    func_hold_cycles_o   = '0;
+    func_errors_o        = '0;
+    for (int m = 0; m < NumMacros; m++) begin
+      func_reads_checked_o += macro_reads[m];
+      func_writes_o        += macro_writes[m];
+      func_dropped_o       += macro_dropped[m];
+      func_hold_cycles_o   += macro_holds[m];
+      func_errors_o        += macro_errors[m];
+    end
+  end
+
+  assign func_traffic_o = traffic_en;
+
+  // ---------------------------------------------------------------------------
   // Groups of collars and macros
   // ---------------------------------------------------------------------------
   bgw_fail_t                  group_fail   [NumGroups][NumSlots];
@@ -201,8 +249,47 @@ module tb_slice
       logic [MemAddrW-1:0] mem_addr;
       logic [Bits-1:0]     mem_wdata;
       logic [Bits-1:0]     mem_rdata;
+      logic                func_ce;
+      logic                func_we;
+      logic [MemAddrW-1:0] func_addr;
+      logic [Bits-1:0]     func_wdata;
       logic [Bits-1:0]     func_rdata;
+      logic                fault_we;
+      logic                scrub;
       bgw_fail_t           fail;
+
+      assign fault_we = fault_we_i && fault_macro_i == MacroW'(Macro);
+
+      bgw_func_traffic #(
+        .Macro   (Macro),
+        .Group   (g),
+        .Words   (Words),
+        .Bits    (Bits),
+        .ReadLat (ReadLat),
+        .Latency (Latency)
+      ) u_traffic (
+        .clk_i           (clk_i),
+        .rst_ni          (collar_rst_q[1]),
+        .enable_i        (traffic_en),
+        .seed_i          (traffic_seed),
+        .test_req_i      (test_req),
+        .func_hold_i     (func_hold_o[Macro]),
+        .clear_i         (mem_clear_i),
+        .fault_we_i      (fault_we),
+        .fault_kind_i    (fault_kind_i),
+        .rep_active_i    (macro_active[Macro]),
+        .scrub_o         (scrub),
+        .func_ce_o       (func_ce),
+        .func_we_o       (func_we),
+        .func_addr_o     (func_addr),
+        .func_wdata_o    (func_wdata),
+        .func_rdata_i    (func_rdata),
+        .reads_checked_o (macro_reads[Macro]),
+        .writes_done_o   (macro_writes[Macro]),
+        .dropped_o       (macro_dropped[Macro]),
+        .hold_cycles_o   (macro_holds[Macro]),
+        .errors_o        (macro_errors[Macro])
+      );
 
       bgw_collar #(
         .Group      (g),
@@ -216,10 +303,10 @@ module tb_slice
         .rst_ni       (collar_rst_q[1]),
         .test_req_i   (test_req),
         .fail_o       (fail),
-        .func_ce_i    (1'b0),
-        .func_we_i    (1'b0),
-        .func_addr_i  ('0),
-        .func_wdata_i ('0),
+        .func_ce_i    (func_ce),
+        .func_we_i    (func_we),
+        .func_addr_i  (func_addr),
+        .func_wdata_i (func_wdata),
         .func_rdata_o (func_rdata),
         .func_hold_o  (func_hold_o[Macro]),
         .mem_ce_o     (mem_ce),
@@ -247,7 +334,8 @@ module tb_slice
         .rep_reg_o     (macro_reg[Macro]),
         .rep_active_o  (macro_active[Macro]),
         .clear_i       (mem_clear_i),
-        .fault_we_i    (fault_we_i && fault_macro_i == MacroW'(Macro)),
+        .scrub_i       (scrub),
+        .fault_we_i    (fault_we),
         .fault_index_i (fault_index_i),
         .fault_kind_i  (fault_kind_i),
         .fault_row_i   (fault_row_i),
