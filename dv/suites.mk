@@ -22,8 +22,8 @@ SLICE_TB := $(CURDIR)/dv/tb/bgw_sram_model.sv $(CURDIR)/dv/tb/bgw_fuse_model.sv 
             $(RTL_DIR)/bgw_collar.sv
 
 # Functional traffic on every macro, with a scoreboard per macro. The other
-# slice suites run without it by default, because it lengthens them by about
-# two fifths. FUNC_TRAFFIC=1 turns it on there too.
+# slice suites run without it by default, because it lengthened corner_d1 and
+# repair_tb by 40 to 70 percent. FUNC_TRAFFIC=1 turns it on there too.
 FUNC_TRAFFIC ?= 0
 TRAFFIC      := +func_traffic=1 +func_seed=$(SEED)
 SLICE        := $(SLICE_TB) +func_traffic=$(FUNC_TRAFFIC) +func_seed=$(SEED)
