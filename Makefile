@@ -25,8 +25,12 @@ SLANG_LINT     := slang -Irtl --error-limit=50
 
 all: lint test elab
 
-# Everything continuous integration runs
-ci: lint test elab mutants formal coverage
+# Everything continuous integration runs. The long targets run side by side,
+# each with fewer jobs of its own, so that the tail of one fills the cores
+# that another leaves idle.
+ci: lint elab
+	$(MAKE) --no-print-directory -j4 test mutants formal coverage \
+	  MUTANT_JOBS=4 COV_JOBS=3 FORMAL_JOBS=3
 
 # -----------------------------------------------------------------------------
 # Lint of each shipped file list
@@ -80,10 +84,11 @@ elab:
 # Mutants of the units whose own tests pass
 # -----------------------------------------------------------------------------
 MUTANT_UNITS ?= march collar collect analyze regs repair tap
+MUTANT_JOBS  ?= $(JOBS)
 
 mutants:
 	@if [ -n "$(strip $(MUTANT_UNITS))" ]; then \
-	  $(PYTHON) dv/mutants/mutants.py run --jobs $(JOBS) --units $(MUTANT_UNITS); \
+	  $(PYTHON) dv/mutants/mutants.py run --jobs $(MUTANT_JOBS) --units $(MUTANT_UNITS); \
 	else \
 	  echo "mutants: no unit enabled yet"; \
 	fi

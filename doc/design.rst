@@ -229,9 +229,12 @@ Cover point                    Bound into          Event
 --------------------
 
 ``make coverage`` builds one model for each toplevel and parameter set of the
-suites, runs every suite on its model in parallel, and then merges the results.
-It fails on a failed suite, a missing result or coverage file, a figure under
-its target, an exclusion rule that matches nothing and a cover point not hit.
+unit suites, which are every suite except those on the slice harness, runs
+them in parallel, and then merges the results. It fails on a failed suite, a
+missing result or coverage file, a figure under its target, a shipped RTL file
+without coverage points, an exclusion rule that matches nothing and a cover
+point not hit. ``make coverage-slice`` does the same over every suite, the
+slice suites included.
 The results are written under ``build/coverage/``, as listed below.
 
 =====================  ========================================================
@@ -244,12 +247,14 @@ File                   Contents
 ``annotated/``         Sources annotated with the counts of their points
 =====================  ========================================================
 
-The unit suites run on their models in seconds to minutes. The slice model
-builds in about 20 minutes on a loaded machine, but its first runs simulated
-about 25 core cycles a second, far below the simulator, so the slice suites
-have not completed under Verilator. ``make coverage`` is therefore not part of
-``make ci`` yet, and the figures and the cover points of ``bgw_top``,
-``bgw_tap`` and the resets have not been measured.
+The unit suites run on their models in seconds to minutes, and ``make ci``
+runs ``make coverage``. The slice model builds in about 20 minutes on a loaded
+machine, but its first runs simulated about 25 core cycles a second, far below
+the simulator, so the slice suites have not completed under Verilator and
+``make coverage-slice`` has not passed. Because of that the unit scope leaves
+out the files built only in the slice (``bgw_top.sv``, ``bgw_tap.sv`` and
+``bgw_rst_sync.sv``) and the cover points of ``bgw_cover_tap.sv`` and
+``bgw_cover_top.sv``, and its report lists each of them as not measured.
 
 4.4 Start state
 ---------------

@@ -51,7 +51,7 @@ UNITS = [
 BRANCH_LINE_KINDS = {"case", "elsif"}
 
 # Built only in the slice harness, whose suites run in the slice scope alone
-SLICE_ONLY_FILES = {"bgw_top.sv", "bgw_tap.sv"}
+SLICE_ONLY_FILES = {"bgw_top.sv", "bgw_tap.sv", "bgw_rst_sync.sv"}
 SLICE_ONLY_COVERS = {"bgw_cover_tap.sv", "bgw_cover_top.sv"}
 COVER_FILES = re.compile(r"^bgw_cover_\w+\.sv$")
 
@@ -289,6 +289,8 @@ def report(args):
         else:
             problems.append(f"no coverage point in {name}")
     for rule in rules:
+        if not slice_scope and rule["file"] in SLICE_ONLY_FILES:
+            continue
         if not rule["used"]:
             problems.append(f"exclusion matches no point: {rule['file']} | {rule['text']}")
 
