@@ -99,9 +99,7 @@ mutants:
 GATE_TOP_NETLIST    ?= $(BUILD)/synth/bgw_top.v
 GATE_COLLAR_NETLIST ?= $(BUILD)/synth/bgw_collar_data.v
 GATE_COLLAR_PARAMS  ?= -GGroup=0 -GDepth=3 -GReadLat=1 -GReadLatMax=2
-GATE_SLICE := $(RTL_DIR)/bgw_pkg.sv $(RTL_DIR)/bgw_collar.sv \
-              $(CURDIR)/dv/tb/fakeram_256x128.sv $(CURDIR)/dv/tb/bgw_sram_model.sv \
-              $(CURDIR)/dv/tb/bgw_fuse_model.sv $(CURDIR)/dv/tb/tb_slice.sv
+GATE_SLICE := $(RTL_DIR)/bgw_pkg.sv $(CURDIR)/dv/tb/fakeram_256x128.sv $(SLICE_TB)
 
 .PHONY: gate gate-top gate-march gate-collar
 

@@ -50,8 +50,11 @@ block over APB and an interrupt, and the tester over an IEEE 1149.1 TAP.
   with read-back, kind bits programmed last, and one retry.
 - Scheduler with back-to-back sessions, soft repair with retest, abort, and a
   boot sequence started by `boot_en_i`.
-- APB4 slave with `PSLVERR` and an interrupt, and a TAP with IDCODE, BYPASS, a
-  register-access instruction with a done bit and a status instruction.
+- Abort at any point of a run, with the rules of the specification for
+  sessions in flight, prepared sessions and owed retests.
+- APB4 slave with one wait state, every APB output from a register, `PSLVERR`
+  and an interrupt, and a TAP with IDCODE, BYPASS, a register-access
+  instruction with a done bit and a status instruction.
 
 The interface specification is `doc/interface.rst`, the microarchitecture is
 `doc/design.rst` with one section per unit in `doc/design/`, and the review
@@ -64,9 +67,10 @@ uses `sw/bgw_regs.h`.
 |---|---|
 | `rtl/` | SystemVerilog RTL, `bgw.f` (everything but the collars) and `bgw_collar.f` |
 | `sw/` | `bgw_regs.h`, the register map |
-| `doc/` | specification, microarchitecture, review findings |
-| `dv/` | cocotb testbench, reference models (`dv/model/`), tests, test inputs (`dv/tests/cases/`), mutants (`dv/mutants/`) |
-| `syn/` | timing constraints |
+| `doc/` | specification, microarchitecture with the test plan, review findings |
+| `dv/` | cocotb testbench, reference models (`dv/model/`), tests, test inputs (`dv/tests/cases/`), mutants (`dv/mutants/`), coverage (`dv/coverage/`) |
+| `syn/` | synthesis constraints |
+| `pnr/` | layout settings, constraints and result table of each unit |
 | `formal/` | formal proofs |
 | `tools/` | everything specific to the synthesis tool, the router, the simulator and the equivalence checker, see `tools/README.rst` |
 
@@ -80,21 +84,41 @@ make ci
 ```
 
 It runs `make lint` (Verilator `-Wall` and slang on each shipped file list and
-on collection and analysis at Rs = Cs = 2), `make test` (every cocotb suite
-of `dv/suites.mk`, in parallel), `make elab` (the synthesis tool's check for
-latches, loops and undriven or multiply driven nets) and `make mutants`.
-`make synth` and `make formal` run outside CI.
+on collection and analysis at Rs = Cs = 2) and `make elab` (the synthesis
+tool's check for latches, loops and undriven or multiply driven nets), and
+then the following targets side by side:
+
+- `make test`: every cocotb suite of `dv/suites.mk`, in parallel, each from a
+  random start state drawn from its seed and then reset;
+- `make mutants`: the 30 deliberate one-line test bugs of
+  `dv/mutants/mutants.tsv`, each applied to a copy of the RTL;
+- `make formal`: the SymbiYosys proofs of `formal/`;
+- `make coverage`: line and branch coverage of the unit suites under
+  Verilator, with the cover points of the test plan (`doc/design.rst`,
+  section 4).
+
+Outside CI run `make synth` (synthesis of the top, the units and the collars),
+`make pnr` (layout of each unit with its routed netlist proved equal to the
+RTL), `make equiv` (equivalence of each synthesized unit), `make gate`
+(gate-level simulation of the synthesized top and collar),
+`make coverage-slice` (coverage of every suite) and `make prove-m26`.
+
+## Release 1.0
+
+This revision is release 1.0 of the block. Every feature of the list above is
+in the RTL and tested at the top level. The measured results follow, each
+with the make target that measured it, and the known issues close the page.
+None of the known issues is a data corruption or a hang. The checks that were
+not run, or ran only in part, are stated in the known issues.
 
 ## Measured results
 
-Each figure below names the make target that measured it. All were measured
-on the RTL of this revision.
-
-The test suites give the figures below.
+All figures were measured on the RTL of this revision. The test suites give
+the figures below.
 
 | Figure | Target | Result |
 |---|---|---|
-| Tests | `make test` | 167 passed, 1 failed (a listed known issue), 28 suites |
+| Tests | `make test` | @TESTS@ |
 | March C- cycles, data group | `make test-slice_d1`, `test-slice_d3` | 10,247 at depth 1, 10,251 at depth 3 (10 x 1,024 + L) |
 | March C- cycles, tag group | `make test-slice_d1`, `test-slice_d3` | 20,487 at depth 1, 20,491 at depth 3 (10 x 2,048 + L) |
 | 14N and programmed algorithms | `make test-slice_d1`, `test-slice_d3` | CYCLES equal to ops + L on the data and the tag group |
@@ -104,61 +128,72 @@ The test suites give the figures below.
 | Marker at collection to analysis result, worst of 2,000 maps | `make test-analyze` | 60 cycles |
 | Last compare to repair applied, first DR-1 map | `make test-corner_d1`, `test-corner_d3` | 88 cycles at depths 1 and 3 (budget 160) |
 | Both DR-1 maps | `make test-analyze` | optimal 8-spare repair, search finished |
-| Mutants, 30 deliberate one-line test bugs in copies of the RTL | `make mutants` | 29 killed, 1 waived as equivalent (`dv/mutants/mutants.tsv`) |
+| Search stopped at a cap of 12 cycles, 400 maps, seed 1 | `make test-analyze_cap` | 148 capped (17 with a repair, 131 irreparable), every repair sound by the exhaustive solver |
+| Abort placements against the run model | `make test-abort_d1`, `test-abort_d3` | 26 at each depth, all pass |
+| Functional reads checked under traffic | `make test-func_d1`, `test-func_d3` and their `_repair` suites | 1.1 to 2.5 million a test, no mismatch, hold window exact on all 136 macros |
+| Mutants | `make mutants` | @MUTANTS@ |
+| CI run from a clean clone with an empty HOME | `.ci/run` | @CITIME@ |
 
-Synthesis with the ASAP7 slow-corner RVT libraries at 600 MHz (1,667 ps) gives
-the figures below. The slack is the synthesis tool's estimate with wires, clock
-tree and port buffers. No layout was run.
+Coverage of the unit suites under Verilator (`make coverage`) gives the
+figures below. Simulation-only blocks, constant functions and the defaults of
+state-register cases are excluded, each by a rule with its reason in
+`dv/coverage/exclusions.txt`.
 
-| Design | Target | Cells | Registers | Slack |
-|---|---|---|---|---|
-| `bgw_top` | `make synth-top` | 461,578 | 66,848 | +4 ps |
-| `bgw_regs` | `make synth-units` | 3,677 | 822 | +5 ps |
-| `bgw_march` | `make synth-units` | 749 | 109 | +11 ps |
-| `bgw_collect`, one of eight | `make synth-units` | 14,868 | 1,920 | +2 ps |
-| `bgw_analyze`, one of eight | `make synth-units` | 39,989 | 6,219 | +7 ps |
-| `bgw_repair` with the image RAM macro | `make synth-units` | 4,454 | 926 | +2 ps |
-| `bgw_tap` | `make synth-units` | 806 | 259 | +105 ps |
-| `bgw_collar`, data, depth 3 | `make synth-collar` | 3,243 | 555 | +20 ps |
-| `bgw_collar`, tag, depth 3 | `make synth-collar` | 1,998 | 499 | +4 ps |
+@COVTABLE@
 
-The synthesis tool spends spare time on area, so a small positive slack means
-the clock is met, not that the path is nearly too long. The worst paths of
-`bgw_top` by the estimate are the table below.
+The formal proofs (`make formal`) give the results below, at Rs = Cs = 2 with
+16 rows. Every proof is unbounded. `formal/README.rst` states what each
+leaves out.
 
-| Slack | Path |
-|---|---|
-| +3.7 ps | collection lookup stage, bank select and compare to the I/O count tree (`u_collect.lookup_row_q` to `b_io_count_q`) |
-| +8.3 ps | analyzer node unit to the shared best solution (`u_node.stage_q` to `best_q`) |
-| +9.4 ps | collection decide stage to the child entries (`open_read_q` to `child_io_q`) |
-| +10.4 ps | APB `penable_i` to `pslverr_o` |
-| +29.9 ps | APB `paddr_i` to `prdata_o` |
+| Proof | Method | Result | Solver time |
+|---|---|---|---|
+| March order: every element visits every address exactly once in the programmed order | k-induction 4 | proved | 13 s |
+| Collection: every reported fault is held or on a committed line or the bank overflowed, no duplicate, absorption, banks never mix sessions, spares of their own session | k-induction 2 | proved | 96 s |
+| Analysis: a repaired result covers every stored fault within `ar` and `ac`, early irreparable only on overflow or must lines beyond the spares, one result per bank | k-induction 2 | proved | 55 s |
+| Whole slot, collection and analysis assumed by their proofs: signature soundness, one result per closed session within 160 cycles | k-induction 2 | proved | 60 s |
 
-The formal proofs give the results below (`make formal`, outside CI).
+Each unit was laid out alone with the stock OpenROAD flow on the ASAP7
+platform at 1,667 ps for the core clock and 20,000 ps for TCK (`make pnr`).
+The block is about 460,000 cells, so the layout is unit by unit from one
+config and one SDC (`pnr/`). Port delays come from budgets on each link
+between units, which leaves the paths between units to `make synth-top`.
+Every unit routed with no router DRC violation and no unrouted net, met setup
+and hold at the WC and BC corners, and its routed netlist was proved equal to
+its RTL. Slacks are in picoseconds.
 
-| Proof | Result |
-|---|---|
-| March order at 64 words: every element visits every address exactly once in the programmed order | proved, k-induction |
-| Analyzer soundness at Rs = Cs = 2 | proved, k-induction |
-| Collection and the whole slot at Rs = Cs = 2 | not decided, see the known issues |
+| Unit | Cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | Equal to RTL |
+|---|---|---|---|---|---|---|---|
+| `bgw_march` | 1,152 | 136.6 | 79.2 | 17.0 | 216.8 | 33.2 | yes |
+| `bgw_tap` | 993 | 147.4 | 90.7 | 22.8 | 203.0 | 19.5 | yes |
+| `bgw_regs` | 4,471 | 643.4 | 50.0 | 23.2 | 197.5 | 29.8 | yes |
+| `bgw_repair` with the image RAM macro | 5,830 | 2,211.2 | 38.2 | 13.3 | 116.7 | 9.5 | yes |
+| `bgw_collar`, data, depth 3 | 3,817 | 501.8 | 84.4 | 31.0 | 215.6 | 26.4 | yes |
+| `bgw_collar`, tag, depth 3 | 2,437 | 354.5 | 96.2 | 42.6 | 224.3 | 26.7 | yes |
+| `bgw_collect`, one of eight | 18,305 | 2,398.7 | 15.6 | 65.6 | 41.6 | 33.9 | yes |
+| `bgw_analyze`, one of eight | 46,960 | 6,237.3 | 31.7 | 48.4 | 204.9 | 29.0 | yes |
+
+@GATE@
 
 ## Known issues
 
-Each open point is listed with its reason. Work on them is not yet done.
+Each open point is listed with its reason.
 
 | Issue | Reason and state |
 |---|---|
-| `abort_before_last_op` fails (`make test-review_d3`) | A group prepared but not started when ABORT is taken issues two writes before its abort marker, where the specification allows one. The group's outcome is correctly ABORTED. The test stays in and is listed in `dv/known_failures.txt`. |
-| Formal proof of collection and of the whole slot not decided | The collection proof needs an invariant that ties the forwarding registers to the bank contents; without it k-induction fails from unreachable states and the bounded run times out before one full analysis. `make formal` therefore fails. The March order and the analyzer's soundness are proved. |
-| Thin timing margin, no layout | `bgw_top` meets 1,667 ps by the synthesis estimate with 4 ps to spare after two rounds of restructuring (it missed by 309 ps, then 68 ps). The same netlist timed with ideal clocks and fan-out wires before repair shows -404 ps in collection's decide stage, so the routed figure is not known. `make pnr`, equivalence checks and gate-level simulation are not built. |
-| Simulation speed | The full slice simulates about 500 to 2,000 core cycles a second, so `make test` takes about 22 minutes on 8 cores, and `make ci` about half an hour, above the 10-minute aim. |
-| Coverage not measured | The `coverage` target (line and branch coverage under Verilator) is not built. |
-| Mutant waiver | M26 of `dv/mutants/mutants.tsv` is waived as equivalent by reasoning; it has not been proved with an equivalence tool. |
-| Analyzer cap path never exercised | No map reaches the search cap, so a result with `finished = 0` has never been produced in simulation. An assertion checks that the cap is never hit. |
-| Absorption seen only in the models | Freed child entries are not visible at the ports on any repairable map; the top-level test checks the outcome, spare count and coverage, and the unit smoke tests check the entries. |
+| Coverage of the slice not measured | Verilator built the slice model but ran it at about 25 core cycles a second, so the slice suites cannot finish under it. `make coverage` therefore measures the unit suites only, and `bgw_top.sv`, `bgw_tap.sv`, `bgw_rst_sync.sv` and the 15 cover points of the TAP instructions, the resets alone and the aborted outcome (`dv/tb/bgw_cover_tap.sv`, `bgw_cover_top.sv`) are not measured. `make coverage-slice` has not passed. |
+| CI time | @CINOTE@ |
+| Soft repair without retest after an abort | A retest already prepared or running when the first ABORT is taken is aborted, so its soft repair is not retested. Retests owed but not prepared still run before BUSY falls. The macros show `ABORTED`. A second ABORT drops the retests still owed, except one that a merge still pending at that moment queues afterwards, which then runs. The specification states both. |
+| APB transfer across a core reset | A transfer that is open when a core reset ends is performed after the reset. The specification states this. |
+| Random start state and X checks | The random start runs the design in two states, so an X inside it reads as 0 and the design's X assertions cannot fail in the RTL suites. Only the first test of a suite starts from the draw. The four-state start from X is checked on the netlist (`make gate-top`). |
+| TAP domain in slice tests without TCK | A reset takes effect at a clock edge from the random start, and slice tests that keep TCK still leave the TAP domain unreset. The core side then answers a random pending request with an error and performs nothing. |
+| Paths between units | The layout is unit by unit, so the paths between units are timed only by `make synth-top` (+4 ps by the synthesis estimate, -404 ps before repair with ideal clocks, on the RTL before this revision's register file change). The three-unit path from a collar marker through collection's `idle_free_o`, the repair unit's `spares_valid_o` and back into collection closes in the unit layouts only with link budgets of 850 ps and 1,100 ps. |
+| Scheduler time base | `bgw_regs` alone meets 1,667 ps by the synthesis estimate with 2 to 20 ps to spare, and misses by 26 to 117 ps with ideal clocks before repair, on the cycle-count subtraction of `bgw_sched_track`. It routes with +50 ps. |
+| Formal size | The proofs run at Rs = Cs = 2 with collection's inputs cut to 4-bit rows and 3-bit I/Os. The analyzer's optimality, the alignment of reports to operations and a reset after the first cycle are left to simulation. |
+| Gate level | The gate-level run covers one data group. The tag group, TAP access beyond the reset check, fuse programming, boot and abort were not run on the netlist. The long run is driven from a script, because the simulator with cocotb ran the netlist at about 1.4 cycles a second. The whole top netlist is not proved equal as one piece: each unit is, and the top with collection and analysis as black boxes. |
+| Functional traffic | The traffic runs only in the `func` suites, because it made the other slice suites 40 to 70% slower. Macros with injected faults get no traffic. |
+| Absorption not seen at the ports | Freed child entries are not visible at the ports on any repairable map. The collection proof and the cover point `c_collect_absorb` show it inside the unit. |
 | DR-6 order | A run takes groups in ascending order, so the back-to-back test runs data group 15 then the tag group; a tag-then-data pair cannot occur within one run. |
-| SR-3 window | The reset-during-sampling window of the TAP crossing is shorter than a cycle and is not reached in zero-delay simulation; the fix is structural (no reset on the payload and result registers). |
+| SR-3 window | The reset-during-sampling window of the TAP crossing is shorter than a cycle and is not reached in zero-delay simulation; the fix is structural (no reset on the payload and response registers of the crossing). |
 | Abort during fuse commands | An ABORT during FUSE_LOAD or FUSE_PROGRAM takes effect when the command ends, because the repair unit has no abort input. The specification states this. |
-| Harness fault table | A macro model holds 8 faults; tests with larger maps rewrite the table during the session at times the model checks. |
+| Mutant waiver | M26 survives and is waived as equivalent, proved with eqy (`make prove-m26`). |
 | No boundary scan | The TAP has no boundary-scan register; EXTEST and SAMPLE select BYPASS. |
-| Collar functional port | The harness ties the functional port idle, so the hold window is checked only by the collar unit tests. |
