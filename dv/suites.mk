@@ -46,8 +46,8 @@ $(eval $(call suite,tap_reset_tb,tb_slice,test_top_tap,$(SLICE) -GDepth=1 +tap_p
 
 # Sessions under functional traffic at collar depths 1 and 3, two tests a
 # suite so that no suite holds up the parallel run
-FUNC_SESSIONS := ^(back_to_back_sessions|all_backgrounds)$$
-FUNC_REPAIRS  := ^(abort_then_rerun|repair_and_retest)$$
+FUNC_SESSIONS := \.(back_to_back_sessions|all_backgrounds)$$
+FUNC_REPAIRS  := \.(abort_then_rerun|repair_and_retest)$$
 $(eval $(call suite,func_d1,tb_slice,test_top_func,$(SLICE_TB) -GDepth=1 $(TRAFFIC),$(FUNC_SESSIONS)))
 $(eval $(call suite,func_d1_repair,tb_slice,test_top_func,$(SLICE_TB) -GDepth=1 $(TRAFFIC),$(FUNC_REPAIRS)))
 $(eval $(call suite,func_d3,tb_slice,test_top_func,$(SLICE_TB) -GDepth=3 $(TRAFFIC),$(FUNC_SESSIONS)))

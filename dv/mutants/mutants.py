@@ -52,8 +52,9 @@ OPERATORS = [
 ]
 
 # A run that outlives this wall-clock limit gets no verdict; only the
-# testbench's own cycle watchdogs count as kills
-WALL_LIMIT_S = 1200
+# testbench's own cycle watchdogs count as kills. In CI the mutants share the
+# cores with the test suites, and a slice suite took over 1,200 s there.
+WALL_LIMIT_S = 3600
 
 CONTROL_WORDS = re.compile(
     r"state|valid|ready|req|ack|done|busy|start|enable|_en\b|pending|count|last|"
