@@ -14,6 +14,7 @@ START_PART_tb_regs_unit           := bgw_regs bgw_march
 START_PART_tb_repair_unit         := bgw_repair
 START_PART_bgw_march_order_check  := bgw_march
 START_PART_bgw_signature_check    := bgw_collect bgw_analyze
+START_PART_bgw_collect_check      := bgw_collect
 START_PART_bgw_tap_core           := bgw_tap_core
 
 # The longest suites come first, so the parallel run ends sooner
