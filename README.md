@@ -118,7 +118,7 @@ the figures below.
 
 | Figure | Target | Result |
 |---|---|---|
-| Tests | `make test` | @TESTS@ |
+| Tests | `make test` | 238 passed, 0 failed, 36 suites, no listed known failure (169 in the last full CI run, the other 69 in a rerun of the suites that run missed, see the known issues) |
 | March C- cycles, data group | `make test-slice_d1`, `test-slice_d3` | 10,247 at depth 1, 10,251 at depth 3 (10 x 1,024 + L) |
 | March C- cycles, tag group | `make test-slice_d1`, `test-slice_d3` | 20,487 at depth 1, 20,491 at depth 3 (10 x 2,048 + L) |
 | 14N and programmed algorithms | `make test-slice_d1`, `test-slice_d3` | CYCLES equal to ops + L on the data and the tag group |
@@ -131,15 +131,29 @@ the figures below.
 | Search stopped at a cap of 12 cycles, 400 maps, seed 1 | `make test-analyze_cap` | 148 capped (17 with a repair, 131 irreparable), every repair sound by the exhaustive solver |
 | Abort placements against the run model | `make test-abort_d1`, `test-abort_d3` | 26 at each depth, all pass |
 | Functional reads checked under traffic | `make test-func_d1`, `test-func_d3` and their `_repair` suites | 1.1 to 2.5 million a test, no mismatch, hold window exact on all 136 macros |
-| Mutants | `make mutants` | @MUTANTS@ |
-| CI run from a clean clone with an empty HOME | `.ci/run` | @CITIME@ |
+| Mutants | `make mutants` | 29 killed, 1 waived as equivalent with its proof (`dv/mutants/mutants.tsv`); M04 in a rerun after the CI run gave it no verdict within its time limit |
+| CI run from a clean clone with an empty HOME | `.ci/run` | 42 min 13 s on 8 cores, with synthesis, gate-level and equivalence runs on the same machine; that run failed on the three points in the known issues |
 
 Coverage of the unit suites under Verilator (`make coverage`) gives the
 figures below. Simulation-only blocks, constant functions and the defaults of
 state-register cases are excluded, each by a rule with its reason in
 `dv/coverage/exclusions.txt`.
 
-@COVTABLE@
+| Unit | Lines hit | Lines | % | Branches hit | Branches | % |
+|---|---|---|---|---|---|---|
+| `bgw_regs` with the scheduler | 430 | 434 | 99.1 | 201 | 205 | 98.0 |
+| `bgw_march` | 104 | 104 | 100.0 | 43 | 43 | 100.0 |
+| `bgw_collar` | 94 | 94 | 100.0 | 29 | 29 | 100.0 |
+| `bgw_collect` | 522 | 527 | 99.1 | 127 | 129 | 98.4 |
+| `bgw_analyze` | 393 | 396 | 99.2 | 146 | 149 | 98.0 |
+| `bgw_repair` with fuse load and programming | 739 | 743 | 99.5 | 225 | 236 | 95.3 |
+| `bgw_tap_core` (`bgw_tap.sv` not measured) | 65 | 69 | 94.2 | 34 | 36 | 94.4 |
+| wrappers and packages (`bgw_top.sv`, `bgw_rst_sync.sv` not measured) | 17 | 23 | 73.9 | 6 | 10 | 60.0 |
+| Total | 2,364 | 2,390 | 98.9 | 811 | 837 | 96.9 |
+
+Every cover point of the test plan in the unit scope is hit, absorption
+included. The 15 points bound into `bgw_tap` and `bgw_top` are built only in
+the slice and are not measured (see the known issues).
 
 The formal proofs (`make formal`) give the results below, at Rs = Cs = 2 with
 16 rows. Every proof is unbounded. `formal/README.rst` states what each
@@ -172,7 +186,21 @@ its RTL. Slacks are in picoseconds.
 | `bgw_collect`, one of eight | 18,305 | 2,398.7 | 15.6 | 65.6 | 41.6 | 33.9 | yes |
 | `bgw_analyze`, one of eight | 46,960 | 6,237.3 | 31.7 | 48.4 | 204.9 | 29.0 | yes |
 
-@GATE@
+Synthesis of the whole top with the ASAP7 slow-corner RVT libraries at 600 MHz
+(`make synth-top`) gives 462,610 cells, 66,916 of them registers, and meets
+1,667 ps with 5 ps to spare by the synthesis tool's estimate with wires, clock
+tree and port buffers. Its worst path runs in collection's decide stage
+(`b_same_io_q` to `child_io_q`).
+
+The equivalence checker and the gate-level runs give the results below.
+
+| Check | Target | Result |
+|---|---|---|
+| Routed netlist of each unit equal to its RTL | `make pnr` | 8 of 8 proved |
+| Synthesized netlist of each unit, and the top with collection and analysis as black boxes, equal to the RTL | `make equiv` | 9 of 9 proved |
+| Synthesized top from X: every control output known in reset and in each of the 200 cycles after it | `make gate-top` | pass |
+| Synthesized top on the slice, March C- on data group 5 with three faulty macros, soft repair and retest, against the reference model and the solver | `make gate-march` | pass, 45,942 cycles |
+| Synthesized data collar at depth 3 in its unit test | `make gate-collar` | 4 of 4, on the collar RTL of this revision |
 
 ## Known issues
 
@@ -181,12 +209,12 @@ Each open point is listed with its reason.
 | Issue | Reason and state |
 |---|---|
 | Coverage of the slice not measured | Verilator built the slice model but ran it at about 25 core cycles a second, so the slice suites cannot finish under it. `make coverage` therefore measures the unit suites only, and `bgw_top.sv`, `bgw_tap.sv`, `bgw_rst_sync.sv` and the 15 cover points of the TAP instructions, the resets alone and the aborted outcome (`dv/tb/bgw_cover_tap.sv`, `bgw_cover_top.sv`) are not measured. `make coverage-slice` has not passed. |
-| CI time | @CINOTE@ |
+| CI time | The last full `.ci/run` from a clean clone took 42 min 13 s, above the 30-minute aim, while synthesis and gate-level runs shared the machine. It failed on three slips, each fixed and its targets rerun alone: the functional-traffic suites matched no test (their filter), the collection proof's random test had no random-start part, so four later suites never started, and mutant M04 had no verdict within 1,200 s. No second full run was made. |
 | Soft repair without retest after an abort | A retest already prepared or running when the first ABORT is taken is aborted, so its soft repair is not retested. Retests owed but not prepared still run before BUSY falls. The macros show `ABORTED`. A second ABORT drops the retests still owed, except one that a merge still pending at that moment queues afterwards, which then runs. The specification states both. |
 | APB transfer across a core reset | A transfer that is open when a core reset ends is performed after the reset. The specification states this. |
 | Random start state and X checks | The random start runs the design in two states, so an X inside it reads as 0 and the design's X assertions cannot fail in the RTL suites. Only the first test of a suite starts from the draw. The four-state start from X is checked on the netlist (`make gate-top`). |
 | TAP domain in slice tests without TCK | A reset takes effect at a clock edge from the random start, and slice tests that keep TCK still leave the TAP domain unreset. The core side then answers a random pending request with an error and performs nothing. |
-| Paths between units | The layout is unit by unit, so the paths between units are timed only by `make synth-top` (+4 ps by the synthesis estimate, -404 ps before repair with ideal clocks, on the RTL before this revision's register file change). The three-unit path from a collar marker through collection's `idle_free_o`, the repair unit's `spares_valid_o` and back into collection closes in the unit layouts only with link budgets of 850 ps and 1,100 ps. |
+| Paths between units | The layout is unit by unit, so the paths between units are timed only by `make synth-top` (+5 ps by the synthesis estimate; before this revision the same estimate gave +4 ps and the netlist timed with ideal clocks before repair showed -404 ps). The three-unit path from a collar marker through collection's `idle_free_o`, the repair unit's `spares_valid_o` and back into collection closes in the unit layouts only with link budgets of 850 ps and 1,100 ps. |
 | Scheduler time base | `bgw_regs` alone meets 1,667 ps by the synthesis estimate with 2 to 20 ps to spare, and misses by 26 to 117 ps with ideal clocks before repair, on the cycle-count subtraction of `bgw_sched_track`. It routes with +50 ps. |
 | Formal size | The proofs run at Rs = Cs = 2 with collection's inputs cut to 4-bit rows and 3-bit I/Os. The analyzer's optimality, the alignment of reports to operations and a reset after the first cycle are left to simulation. |
 | Gate level | The gate-level run covers one data group. The tag group, TAP access beyond the reset check, fuse programming, boot and abort were not run on the netlist. The long run is driven from a script, because the simulator with cocotb ran the netlist at about 1.4 cycles a second. The whole top netlist is not proved equal as one piece: each unit is, and the top with collection and analysis as black boxes. |
