@@ -6,14 +6,8 @@
 PNR_DIR      := $(abspath $(BUILD))/pnr
 PNR_CORES    ?= 3
 PNR_ROUTER   := $(shell command -v laypnr)
-PNR_LIB_DIR  := $(FLOW_HOME)/platforms/asap7/lib/NLDM
-PNR_LIBS     := $(addprefix $(PNR_LIB_DIR)/, \
-                  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
-                  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
-                  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
-                  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
-                  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
-                  fakeram_256x128.lib)
+# The slow-corner libraries and RAM macro of the synthesis include
+PNR_LIBS     := $(SYNTH_LIBS)
 
 # The platform's own list of cells that the layout must not use
 PNR_DONT_USE := '*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*'
