@@ -35,3 +35,10 @@ endef
 define elab_check
 	gatesyn lint --top $(1) --rules chip --no-latches -I rtl -F $(2)
 endef
+
+# The same check with the clock-gate wrapper as a black box, because its latch
+# is the library's integrated clock-gating cell and the only latch allowed
+# $(call elab_check_gated,top,file list,clock-gate module)
+define elab_check_gated
+	gatesyn lint --top $(1) --rules chip --no-latches --blackbox $(3) -I rtl -F $(2)
+endef
