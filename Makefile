@@ -8,7 +8,9 @@ SEED      ?= 1
 RTL_DIR   ?= $(CURDIR)/rtl
 RTL_F     := rtl/bgw.f
 COLLAR_F  := rtl/bgw_collar.f
+LBIST_F   := rtl/bgw_lbist.f
 RTL_FILES := $(addprefix $(RTL_DIR)/,$(shell cat $(RTL_F)))
+LBIST_FILES := $(addprefix $(RTL_DIR)/,$(shell cat $(LBIST_F)))
 
 include tools/sim.mk
 include tools/synth.mk
@@ -46,6 +48,8 @@ lint:
 	$(SLANG_LINT) -F $(COLLAR_F) --top bgw_collar
 	$(SLANG_LINT) -F $(RTL_F) --top bgw_collect -G Rs=2 -G Cs=2
 	$(SLANG_LINT) -F $(RTL_F) --top bgw_analyze -G Rs=2 -G Cs=2
+	$(VERILATOR_LINT) -F $(LBIST_F) --top-module bgw_lbist_top
+	$(SLANG_LINT) -F $(LBIST_F) --top bgw_lbist_top
 
 # -----------------------------------------------------------------------------
 # Tests: one cocotb suite a line, each in its own build folder
@@ -64,6 +68,20 @@ endef
 
 include dv/suites.mk
 
+# Logic test subsystem suite: same columns, built from its own file list
+define lbist_suite
+SUITES += $(1)
+.PHONY: test-$(1)
+test-$(1):
+	$$(call sim_cocotb,$(BUILD)/$(1),$(2),$(3),$(LBIST_FILES) $(4),$(SEED),$(5))
+	@$(PYTHON) dv/check_results.py $(BUILD)/$(1)/results.xml
+endef
+
+START_PART_tb_lbist := bgw_lbist_top
+
+# Logic test subsystem suites, one file for each part of its test plan
+$(foreach f,$(sort $(wildcard dv/suites_lbist_*.mk)),$(eval include $(f)))
+
 # Suites run in parallel, one simulator process each
 JOBS ?= $(shell nproc)
 
@@ -79,6 +97,7 @@ test:
 elab:
 	$(call elab_check,bgw_top,$(RTL_F))
 	$(call elab_check,bgw_collar,$(COLLAR_F))
+	$(call elab_check_gated,bgw_lbist_top,$(LBIST_F),bgw_clk_gate)
 
 # -----------------------------------------------------------------------------
 # Mutants of the units whose own tests pass

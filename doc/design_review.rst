@@ -144,3 +144,71 @@ The cases of the second review are listed below.
      - The kind bits of every entry are programmed in a separate final
        request after the rest has been read back correctly.
      - ``make test-review_d3``: ``reset_between_body_and_kind``
+
+3 Findings on the logic test subsystem
+======================================
+
+The logic test subsystem's plan was reviewed once before design work by a
+reviewer who had only the requirements and the plan. Its findings are LR-1 to
+LR-4. LR-5 was found during design, when the encoding rate of the planned
+decompressor was computed before the phase-shifter table was fixed, and has
+had no separate review. The covering tests are named by their make targets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - LR-1
+     - Writing the LBIST mode handed the scan clock to the sequencer at once,
+       so a busy slice lost its clock before the quiesce handshake, never
+       acknowledged, and every run ended in a quiesce timeout.
+     - High
+     - Selecting LBIST mode changes no clock. The slice keeps its functional
+       clock until the acknowledge, the hand-over is part of ``T0``, a start
+       with the slice already taken skips the handshake, and the tester modes
+       can be written only through the TAP.
+     - Pending
+   * - LR-2
+     - A core reset alone released a slice full of pseudo-random scan state
+       with its clamps off, and could flip the clock multiplexer 0.1 ns after
+       a tester clock edge and cut a pulse.
+     - High
+     - The multiplexer select, the functional owner and ``test_mode_o`` are
+       reset only by ``slice_rst_ni``. A core reset turns the gates off
+       through their latches and leaves a taken slice held with its clock
+       stopped.
+     - Pending
+   * - LR-3
+     - The boot run started with the mask words at zero and configuration
+       writes refused, so a chain that captures X made the boot signature
+       differ between boots of a good part.
+     - Medium
+     - Every configuration register's reset value is a parameter of
+       ``bgw_lbist_top``, the mask words included.
+     - Pending
+   * - LR-4
+     - A run length counted from the start included the slice's quiesce
+       latency, so no constant ``T0`` fitted two runs that were acknowledged
+       after 3 and after 200 cycles.
+     - Medium
+     - The run length and ``CYCLES`` count from the edge at which the
+       acknowledge is seen, or at which the command is taken when the
+       handshake is skipped.
+     - Pending
+   * - LR-5
+     - With three phase-shifter taps per chain, patterns whose care bits are
+       80% of the injected variables encoded in 23 of 100 trials at a shift
+       length of 32 and 5 of 10 at 256, far below the 99% budget, because
+       the internal-form LFSR mostly shifts and three-bit outputs at nearby
+       cycles are nearly dependent.
+     - High
+     - Each chain takes the XOR of five LFSR bits. The same check then
+       encoded 497 of 500 patterns at 32 and 30 of 30 at 1,024. The chain
+       input path becomes a five-input XOR, still one level more than the
+       budget's three-input XOR within the core cycle.
+     - Pending

@@ -7,6 +7,7 @@ lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
 
 // Helper functions take whole row and mux fields and use only their low bits
 lint_off -rule UNUSEDSIGNAL -file "*/bgw_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*/bgw_lb_pkg.sv"
 
 // Field names such as abort are not C++ identifiers in this flow
 lint_off -rule SYMRSVDWORD

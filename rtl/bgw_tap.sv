@@ -8,7 +8,8 @@
 module bgw_tap
   import bgw_pkg::*;
 #(
-    parameter logic [31:0] IdCode = 32'h0000_0001
+    parameter logic        [31:0] IdCode  = 32'h0000_0001,
+    parameter int unsigned        StatusW = TapStatusW
 ) (
     // Test clock domain
     input  logic tck_i,
@@ -23,7 +24,7 @@ module bgw_tap
     input  logic                          rst_ni,
     output bgw_reg_req_t                  reg_req_o,
     input  bgw_reg_rsp_t                  reg_rsp_i,
-    input  logic         [TapStatusW-1:0] status_i
+    input  logic         [   StatusW-1:0] status_i
 );
 
   // ---------------------------------------------------------------------------
@@ -142,10 +143,10 @@ module bgw_tap
   // ---------------------------------------------------------------------------
   // Status capture
   // ---------------------------------------------------------------------------
-  logic [TapStatusW-1:0] status_tck;
+  logic [StatusW-1:0] status_tck;
 
   bgw_sync #(
-      .Width(TapStatusW)
+      .Width(StatusW)
   ) u_sync_status (
       .clk_i (tck_i),
       .rst_ni(trst_ni),
@@ -244,7 +245,7 @@ module bgw_tap
     end else if (state_q == ShiftDr) begin
       unique case (dr_sel)
         SelIdcode: dr_shift_q[IdcodeW-1:0] <= {tdi_i, dr_shift_q[IdcodeW-1:1]};
-        SelStatus: dr_shift_q[TapStatusW-1:0] <= {tdi_i, dr_shift_q[TapStatusW-1:1]};
+        SelStatus: dr_shift_q[StatusW-1:0] <= {tdi_i, dr_shift_q[StatusW-1:1]};
         SelAccess: dr_shift_q <= {tdi_i, dr_shift_q[AccessW-1:1]};
         default:   dr_shift_q[0] <= tdi_i;
       endcase

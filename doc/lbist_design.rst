@@ -1,0 +1,168 @@
+=====================================================
+Bangweulu-BISR logic test subsystem: microarchitecture
+=====================================================
+
+The subsystem is built from five units around ``bgw_lb_pkg``, the clock
+wrappers and a second instance of ``bgw_tap``. The register file holds the
+configuration and starts runs. The sequencer steps a run through its phases
+one core cycle ahead of the scan clock, and the clock controller turns its
+pulse requests into scan clock pulses. The decompressor and the compactor sit
+on the scan clock, beside the slice's chains.
+
+1 Units
+=======
+
+The units and their clocks are listed below. Every unit stays under 600 lines
+of logic.
+
+===================  ==================  ===================================================
+Unit                 Clock               Role
+===================  ==================  ===================================================
+``bgw_lb_regs``      core                APB4 slave, TAP register port, registers, boot start
+``bgw_lb_seq``       core                Quiesce, run phases, counts, compare, abort
+``bgw_lb_occ``       core, drives scan   Gates, multiplexer, owners, tester capture bursts
+``bgw_lb_decomp``    scan                LFSR, injection, phase shifter, chain inputs
+``bgw_lb_compact``   scan                Mask, MISR, channel outputs
+``bgw_tap``          TCK                 Instance with ``StatusW = 10`` and its own IDCODE
+===================  ==================  ===================================================
+
+2 Unit interfaces
+=================
+
+2.1 Register file and sequencer
+-------------------------------
+
+``cfg_o`` (``lb_cfg_t``) holds the configuration registers and is stable
+while ``BUSY`` is set, because writes to them are refused then. ``start_o`` is
+a one-cycle pulse registered at the edge at which a ``START`` is performed
+(or at the first edge after the core reset with ``boot_en_i`` high), and only
+after the register file has checked the mode and the ranges. ``abort_o`` is a
+one-cycle pulse registered at the edge at which an ``ABORT`` is performed.
+The register file treats itself as busy from the edge of ``start_o`` until
+``status_i.busy`` has risen and fallen again, so no write lands between the
+command and the sequencer's first busy cycle.
+
+``status_i`` (``lb_seq_status_t``) is registered in the sequencer.
+``busy`` is high from the edge after ``start_o`` to the edge at which the run
+ends. ``done`` is a one-cycle pulse in the cycle after that edge, with
+``pass``, ``fail``, ``aborted`` and ``err`` valid in the same cycle. The
+register file sets ``STATUS`` and ``IRQ_STATUS`` from that pulse, so the
+sequencer sets its end state at edge ``E+1`` and ``done`` is seen by the
+register file at ``E+2``. ``patterns_done`` and ``cycles`` are live counts,
+cleared by ``start_i``.
+
+2.2 Sequencer and clock controller
+----------------------------------
+
+``take_o`` is a one-cycle pulse registered at ``e0``. The clock controller
+clears its functional owner and raises ``test_mode_o`` at the next edge, and
+moves the multiplexer to the core clock at edge ``e0+3`` if it is on the
+tester clock. ``pulse_o`` is registered at edge ``n-1`` for a pulse at edge
+``n``, and the clock controller ORs it into the core gate's enable without a
+register, so the gate's latch takes it in the low phase before edge ``n``.
+``slice_taken_i`` is ``test_mode_o`` seen in the core domain, and
+``slice_in_reset_i`` is the synchronized slice reset.
+
+2.3 Sequencer and scan units
+----------------------------
+
+``scan_ctl_o`` (``lb_scan_ctl_t``) is registered at edge ``n-1`` with the
+values that the table of the specification's run sequence gives for edge
+``n``. The decompressor and compactor use ``lfsr_load``, ``lfsr_shift``,
+``misr_clear`` and ``misr_shift`` as enables at every scan clock edge, which
+only the pulses of the table produce in LBIST mode. ``scan_en`` drives
+``scan_en_o`` in LBIST mode.
+
+2.4 Register file and scan units
+--------------------------------
+
+``mode_o`` and ``mask_o`` are core registers read by the scan units without
+synchronization. They change only while no run is active and, for the tester
+modes, while ``test_clk_i`` is low, so the paths are timed as one clock in
+LBIST mode and are false paths in the tester modes.
+
+3 Clocking
+==========
+
+The scan clock is ``bgw_clk_mux`` over two ``bgw_clk_gate`` instances, one on
+``clk_i`` and one on ``test_clk_i``. The core gate's enable is the OR of the
+functional owner (a slice-domain register), the sequencer's ``pulse_o`` and
+the capture burst's pulse register. The tester gate's enable is a core
+register that is set only while a tester mode owns the clock and no burst
+runs. The slice-domain registers (functional owner, multiplexer select and
+``test_mode_o``) are reset by the slice reset released on ``clk_i`` and change
+only on strobes from core-domain state, which a core reset holds at zero, so
+they keep their values through a core reset.
+
+4 Test plan
+===========
+
+4.1 Testbench
+-------------
+
+The harness ``tb_lbist`` holds ``bgw_lbist_top``, the slice model, a quiesce
+responder and a clock monitor. The tests are cocotb tests that drive APB with
+cocotbext-apb, the TAP with cocotbext-jtag and the tester pins with a tester
+driver, and compare against the Python model in ``dv/model/``. The model and
+the tests are written from the interface specification only.
+
+4.2 Slice model
+---------------
+
+The slice model has 256 chains. Chain ``c`` is ``len_c = MaxLen - ((5c) mod
+11)`` cells long, where ``MaxLen`` is a harness parameter, so lengths differ
+and most chains are shorter than a shift length of ``MaxLen``. Cell ``j`` of
+chain ``c`` is counted from the scan input (cell 0) to the scan output (cell
+``len_c - 1``), which drives ``chain_so_i[c]``. Cells are also numbered flat,
+``i = sum of len_c' for c' < c, plus j``, over ``Ncell`` cells.
+
+At a rising edge of ``scan_clk_o`` with ``scan_en_o`` high, every chain
+shifts: cell 0 takes ``chain_si_o[c]`` and cell ``j`` takes cell ``j-1``. With
+``scan_en_o`` low, every cell captures
+
+``v'(i) = r(i) XOR r((i + 1) mod Ncell) XOR (r((7i + 3) mod Ncell) AND r((13i + 5) mod Ncell))``
+
+where ``r(k)`` is the value of cell ``k`` as the logic sees it. ``r(k)`` is
+zero for a cell of an X chain (the slice's X-bounding), and otherwise the
+cell's value, changed by a transition fault as below. While ``test_mode_o``
+is low the cells hold. ``slice_rst_ni`` low clears every cell.
+
+The faults are the following.
+
+- Stuck-at ``v`` at cell ``i``: a capture loads ``v`` into cell ``i``. Shifts
+  and reads of the cell are not affected.
+- Slow-to-rise (slow-to-fall) at cell ``i``: if the cell's value rose (fell)
+  at a scan clock edge exactly one core period before the present capture
+  edge, ``r(i)`` is the value before that change. So the fault shows only
+  between two capture pulses on consecutive core edges, which needs ``K`` of
+  2 or more.
+- X chain ``c``: every capture loads each cell of chain ``c`` with an unknown
+  value (a value drawn from the test's X seed, or ``x``), and the logic reads
+  its cells as zero. Its cells shift normally.
+- Broken chain ``c`` at cell ``j``: at a shift, cell ``j`` takes 0 instead of
+  its scan input.
+
+The quiesce responder counts functional pulses of ``scan_clk_o`` after
+``quiesce_req_o`` rises and raises ``quiesce_ack_i`` after a programmable
+number of them, so its acknowledge never comes if the slice's clock stops
+first. It lowers the acknowledge when the request falls.
+
+The clock monitor measures every high and low phase of ``scan_clk_o`` and
+fails on a high phase shorter than the high phase of the clock that produced
+it, and on a low phase shorter than half a period of ``clk_i``, in every test.
+
+4.3 Cover points
+----------------
+
+Every test checks the signature, ``PASS`` and ``CYCLES`` against the model.
+The tests cover at least: a good slice at several seeds, dividers 1, 2, 4 and
+8, ``K`` from 1 to 4, short and long shifts; stuck-at and transition faults
+with the MISR equal to the model's faulty signature, and transition faults
+caught only with ``K`` of 2 or more; a masked X chain under two X values; the
+interval signature of a shorter run; abort at each phase; each error of the
+specification's section 8; a core, slice and TAP reset alone at each phase,
+with an access in the first cycle after each; APB and TAP in the same cycle;
+a random start state; the boot run twice with different X values; the tester
+modes with encoded patterns, capture and unload, bypass with a broken chain,
+mode changes and resets in a tester mode; and the review findings LR-1 to
+LR-5.
