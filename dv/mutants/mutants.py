@@ -14,6 +14,9 @@ relocate  updates the line numbers of rows whose line was moved by an edit.
           A moved line is found by its exact text where that text occurs
           once in the file, by run as well.
 apply     writes a copy of rtl/ with one row applied, for an equivalence proof.
+
+--table picks the memory BISR's table (mutants.tsv) or the logic test
+subsystem's (mutants_lbist.tsv); each has its own units.
 """
 
 import argparse
@@ -29,7 +32,11 @@ import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
-TABLE = Path(__file__).resolve().parent / "mutants.tsv"
+TABLES = {
+    "bisr": Path(__file__).resolve().parent / "mutants.tsv",
+    "lbist": Path(__file__).resolve().parent / "mutants_lbist.tsv",
+}
+TABLE = TABLES["bisr"]
 FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "suite", "test", "waiver"]
 
 # Fixed operator list, tried in this order on a drawn line
@@ -70,6 +77,15 @@ UNITS = {
     "regs": ("bgw_regs|bgw_sched", "regs_unit", ""),
     "repair": ("bgw_repair|bgw_fuse", "repair_unit", ""),
     "tap": ("bgw_tap", "tap_tb", ""),
+}
+
+# Units of the logic test subsystem, with the top-level suite of each
+LBIST_UNITS = {
+    "lb_regs": ("bgw_lb_regs", "lbist_run_main", ""),
+    "lb_seq": ("bgw_lb_seq", "lbist_run_main", ""),
+    "lb_occ": ("bgw_lb_occ", "lbist_run_main", ""),
+    "lb_decomp": ("bgw_lb_decomp", "lbist_run_main", ""),
+    "lb_compact": ("bgw_lb_compact", "lbist_run_main", ""),
 }
 
 
@@ -298,6 +314,7 @@ def run(args):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--table", choices=sorted(TABLES), default="bisr")
     sub = parser.add_subparsers(dest="command", required=True)
     p_draw = sub.add_parser("draw")
     p_draw.add_argument("--count", type=int, default=30)
@@ -311,6 +328,10 @@ def main():
     p_apply.add_argument("id")
     p_apply.add_argument("dest")
     args = parser.parse_args()
+    global TABLE, UNITS
+    TABLE = TABLES[args.table]
+    if args.table == "lbist":
+        UNITS = LBIST_UNITS
     if args.command == "draw":
         draw(args)
         return 0
