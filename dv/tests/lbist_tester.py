@@ -1,0 +1,139 @@
+# =============================================================================
+# lbist_tester.py
+# Tester pin driver for the tester modes
+# =============================================================================
+"""Drives the tester pins as an ATE would: the shift clock, scan enable,
+update and the scan-in channels, with the scan-out channels strobed before
+every shift edge.
+
+Every pin change is placed 1 ns after a falling edge of ``test_clk_i``, and
+the strobe 1 ns before the next rising edge, so the setup and hold margins of
+the tester protocol hold at 100 MHz.
+"""
+
+import math
+
+from cocotb.triggers import Timer
+
+# -----------------------------------------------------------------------------
+# Protocol timing
+# -----------------------------------------------------------------------------
+SHIFT_PERIOD_PS = 10_000
+HOLD_PS         = 1_000
+STROBE_PS       = 1_000
+CAPTURE_MARGIN  = 10
+
+PINS = {
+    "clock":  "test_clk_i",
+    "enable": "tester_se_i",
+    "update": "tester_update_i",
+    "inputs": "tester_si_i",
+    "output": "tester_so_o",
+}
+
+
+def strobe_value(value):
+    """Strobed channels as an integer, or as a string where a bit is X or Z."""
+    return value.to_unsigned() if value.is_resolvable else str(value)
+
+
+class TesterDriver:
+    """The tester's side of the tester modes.
+
+    The driver keeps ``test_clk_i`` low between its own calls, so that a mode
+    change or a capture window can follow any call. ``strobes`` collects what
+    was strobed before every shift edge since the last :meth:`clear`.
+    """
+
+    def __init__(self, dut, core_period_ps, period_ps=SHIFT_PERIOD_PS, pins=None):
+        names = dict(PINS, **(pins or {}))
+        self.clock = getattr(dut, names["clock"])
+        self.enable = getattr(dut, names["enable"])
+        self.update = getattr(dut, names["update"])
+        self.inputs = getattr(dut, names["inputs"])
+        self.output = getattr(dut, names["output"])
+        self.core_period_ps = core_period_ps
+        self.period_ps = period_ps
+        self.high_ps = period_ps // 2
+        self.edges = 0
+        self.strobes = []
+        self.stop = False
+
+    def clear(self):
+        self.strobes = []
+
+    # -------------------------------------------------------------------------
+    # Pin states
+    # -------------------------------------------------------------------------
+    def park(self):
+        """All tester pins low, the clock included."""
+        self.clock.value = 0
+        self.enable.value = 0
+        self.update.value = 0
+        self.inputs.value = 0
+
+    async def idle(self, duration_ps):
+        """Clock and scan enable low for ``duration_ps``."""
+        self.enable.value = 0
+        self.update.value = 0
+        await Timer(duration_ps, unit="ps")
+
+    # -------------------------------------------------------------------------
+    # Shift cycles
+    # -------------------------------------------------------------------------
+    async def cycle(self, channels, enable=1, update=0):
+        """One period of ``test_clk_i``, starting 1 ns after a falling edge.
+
+        Returns the channels strobed before the rising edge.
+        """
+        self.enable.value = enable
+        self.update.value = update
+        self.inputs.value = channels
+        await Timer(self.period_ps - self.high_ps - HOLD_PS - STROBE_PS, unit="ps")
+
+        strobed = strobe_value(self.output.value)
+        if enable:
+            self.strobes.append(strobed)
+        await Timer(STROBE_PS, unit="ps")
+
+        self.clock.value = 1
+        if enable:
+            self.edges += 1
+        await Timer(self.high_ps, unit="ps")
+        self.clock.value = 0
+        await Timer(HOLD_PS, unit="ps")
+        return strobed
+
+    async def shift(self, words, update_first=False):
+        """One shift edge for each channel word, strobes returned in order.
+
+        Scan enable stays high afterwards, because its fall starts a capture
+        burst in the tester modes.
+        """
+        strobed = []
+        for index, channels in enumerate(words):
+            if self.stop:
+                break
+            update = 1 if (update_first and index == 0) else 0
+            strobed.append(await self.cycle(channels, enable=1, update=update))
+        self.update.value = 0
+        return strobed
+
+    async def pattern(self, channel_data):
+        """A compressed pattern: the first edge carries the update."""
+        return await self.shift(channel_data, update_first=True)
+
+    # -------------------------------------------------------------------------
+    # Capture window
+    # -------------------------------------------------------------------------
+    def capture_window_ps(self, settle, capture):
+        """The protocol's shortest window, ``G + K + 10`` core cycles."""
+        return (settle + capture + CAPTURE_MARGIN) * self.core_period_ps
+
+    async def capture(self, settle, capture, extra_ps=0):
+        """Scan enable and clock low for the capture burst.
+
+        The window is counted from the fall of ``tester_se_i``, 1 ns after
+        the falling edge that ended the previous call.
+        """
+        await self.idle(math.ceil(self.capture_window_ps(settle, capture)) + extra_ps)
