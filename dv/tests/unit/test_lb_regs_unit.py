@@ -773,3 +773,60 @@ async def boot_run(dut):
     env.check(len(env.starts) == count, "start_o without boot_en_i")
     env.check(await env.read(MODE) == FUNC, "MODE without boot_en_i")
     env.finish()
+
+
+@cocotb.test()
+async def random_two_port_traffic(dut):
+    """Random accesses from both ports against a register model in served order."""
+    env = await setup(dut)
+    rng = random.Random(11)
+    addresses = list(RW_FIELDS) + READ_ONLY + [MODE, CMD, 0x70, 0x02]
+    log = []
+
+    async def port(name, count):
+        for _ in range(count):
+            addr = rng.choice(addresses)
+            write = rng.random() < 0.5
+            data = rng.getrandbits(32)
+            if addr == CMD:
+                data = ABORT
+            if addr == MODE:
+                data = rng.choice([FUNC, LBIST, COMP, BYPASS])
+            if name == "apb":
+                x = await env.apb(addr, int(write), data)
+            else:
+                x = await env.tap(addr, int(write), data)
+            log.append((x.edge, name, write, addr, data, x))
+            for _ in range(rng.randrange(3)):
+                await RisingEdge(dut.clk_i)
+
+    apb_task = cocotb.start_soon(port("apb", 150))
+    await port("tap", 150)
+    await apb_task
+
+    model = reset_values(1024)
+    edges = [entry[0] for entry in log]
+    env.check(len(set(edges)) == len(edges), "two accesses served at one edge")
+    for edge, name, write, addr, data, x in sorted(log, key=lambda entry: entry[0]):
+        mapped = addr in model
+        if write:
+            if addr in RW_FIELDS:
+                expect_err = 0
+                model[addr] = data & RW_FIELDS[addr]
+            elif addr == MODE:
+                expect_err = int(name == "apb" and data in (COMP, BYPASS))
+                if not expect_err:
+                    model[MODE] = data
+            elif addr == CMD:
+                expect_err = 0
+            else:
+                expect_err = 1
+            env.check(x.err == expect_err and x.rdata == 0,
+                      f"{name} write 0x{data:X} to 0x{addr:02X} at {edge}: err {x.err}")
+        else:
+            expect = model.get(addr, 0)
+            env.check(x.err == int(not mapped) and x.rdata == expect,
+                      f"{name} read of 0x{addr:02X} at {edge}: 0x{x.rdata:X} err {x.err},"
+                      f" model 0x{expect:X}")
+    env.check(not env.starts and not env.aborts, "commands issued while idle")
+    env.finish()
