@@ -278,7 +278,7 @@ class Env:
         assert not self.errors, "\n".join(self.errors[:20])
 
 
-async def setup(dut, boot=0, patterns=1024):
+async def setup(dut, boot=0):
     Clock(dut.clk_i, PERIOD, unit="ns").start()
     env = Env(dut)
     cocotb.start_soon(env.sequencer())
@@ -408,7 +408,7 @@ async def mode_sources(dut):
     dut.slice_in_reset_i.value = 1
     await env.idle(2)
     env.check(await env.read(MODE) == FUNC, "tester mode kept through a slice reset")
-    x = await env.tap(MODE, 1, COMP)
+    await env.tap(MODE, 1, COMP)
     env.check(await env.read(MODE) == FUNC, "tester mode taken during a slice reset")
     await env.write(MODE, LBIST)
     await env.idle(2)
@@ -583,9 +583,20 @@ async def outcomes_and_interrupts(dut):
     await env.write(CMD, START)
     await env.wait_done()
     env.check(int(dut.irq_o.value) == 0, "irq_o while disabled")
+    trace = {}
+
+    async def watch():
+        for _ in range(8):
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            trace[edge_now()] = int(dut.irq_o.value)
+
+    watcher = cocotb.start_soon(watch())
     x = await env.write(IRQ_ENABLE, IRQ_DONE)
-    await ReadOnly()
-    env.check(int(dut.irq_o.value) == 1, "irq_o one cycle after the enable")
+    await watcher
+    await RisingEdge(dut.clk_i)
+    env.check(trace.get(x.edge) == 0 and trace.get(x.edge + 1) == 1,
+              f"irq_o {trace} around the enable performed at {x.edge}")
     env.finish()
 
 
