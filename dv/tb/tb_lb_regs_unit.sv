@@ -6,9 +6,7 @@
 module tb_lb_regs_unit
   import bgw_pkg::*;
   import bgw_lb_pkg::*;
-#(
-    parameter logic [PatternW-1:0] BootPatterns = 24'd1024
-) (
+(
     input logic clk_i,
     input logic rst_ni,
 
@@ -110,7 +108,7 @@ module tb_lb_regs_unit
   // ---------------------------------------------------------------------------
   bgw_lb_regs #(
       .BootSeed    (64'h0123_4567_89AB_CDEF),
-      .BootPatterns(BootPatterns),
+      .BootPatterns(24'd1024),
       .BootShiftLen(11'd100),
       .BootDivider (4'd2),
       .BootCapture (3'd3),
