@@ -37,7 +37,9 @@ while ``BUSY`` is set, because writes to them are refused then. ``start_o`` is
 a one-cycle pulse registered at the edge at which a ``START`` is performed
 (or at the first edge after the core reset with ``boot_en_i`` high), and only
 after the register file has checked the mode and the ranges. ``abort_o`` is a
-one-cycle pulse registered at the edge at which an ``ABORT`` is performed.
+one-cycle pulse registered at the edge at which an ``ABORT`` is performed,
+and the sequencer ignores it while no run is active and from the edge at
+which the run's compare is registered.
 The register file treats itself as busy from the edge of ``start_o`` until
 ``status_i.busy`` has risen and fallen again, so no write lands between the
 command and the sequencer's first busy cycle.

@@ -82,7 +82,9 @@ Port                   Dir   Width  Description
 =====================  ====  =====  ===============================================
 
 The parameters are listed below. Every configuration register takes its
-reset value from a parameter, so the boot run needs no software.
+reset value from a parameter, so the boot run needs no software. The boot
+parameters must lie in the ranges of section 6.3, and ``bgw_lbist_top``
+does not elaborate otherwise.
 
 ==================  =====  ========================  ======================================
 Parameter           Width  Default                   Register
@@ -319,7 +321,9 @@ edge ``W+2`` ``DONE`` and ``ABORTED`` are set, ``IRQ_STATUS.DONE`` is set, and
 taken stays taken with its clock stopped. An abort during the quiesce wait
 leaves the slice untaken. ``CYCLES`` then holds ``W+2 - e0``, or zero before
 ``e0``. An ``ABORT`` while no run is active completes normally and does
-nothing. An abort taken in the same edge as the acknowledge wins.
+nothing. An abort taken in the same edge as the acknowledge wins. An
+``ABORT`` performed at edge ``E+1`` or later of a run finds it ending and has
+no effect, so the run ends with its own outcome at ``E+2``.
 
 5.4 Boot run
 ------------
@@ -459,7 +463,9 @@ from that edge.
 ---------
 
 ``MODE`` selects functional (0, the reset value), LBIST (1), tester compressed
-(2) or tester bypass (3). Writing LBIST changes no clock. The tester modes can
+(2) or tester bypass (3). Writing LBIST changes no clock. While the slice is
+in reset ``MODE`` holds no tester mode, so a TAP write of 2 or 3 then
+completes normally and leaves ``MODE`` functional. The tester modes can
 be written only through the TAP, and an APB write of 2 or 3 completes with
 ``PSLVERR`` and changes nothing. A mode write while ``BUSY`` is refused
 (section 6.3).
