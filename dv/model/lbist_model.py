@@ -918,6 +918,7 @@ def main(argv):
     sig.add_argument("--x-chains", type=_number, default=0)
     sig.add_argument("--lfsr", type=_number, default=None,
                      help="LFSR before the init pulse, unknown if not given")
+    sig.add_argument("--decimal", action="store_true", help="print in decimal")
     sub.add_parser("check", help="self-checks of the model")
     args = parser.parse_args(argv)
 
@@ -934,7 +935,7 @@ def main(argv):
     if result.unknown:
         print("signature holds unknown bits", file=sys.stderr)
         return 1
-    print(f"{result.signature:016x}")
+    print(result.signature if args.decimal else f"{result.signature:016x}")
     return 0
 
 

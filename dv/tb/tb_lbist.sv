@@ -191,7 +191,8 @@ module tb_lbist #(
   // ---------------------------------------------------------------------------
   // Line for edge n: n, a scan pulse at n, then scan_en_o, quiesce_req_o,
   // quiesce_ack_i, test_mode_o, apb_pready and irq_o as held in the cycle
-  // that ends at n. The values are taken at the falling edge of clk_i.
+  // that ends at n. The values are read as edge n rises, before any register
+  // updates, and written at the falling edge after it.
   logic    [31:0] cycle_q;
   realtime        core_rise;
   realtime        scan_rise;
@@ -210,6 +211,7 @@ module tb_lbist #(
 
   always @(posedge clk_i) begin
     core_rise = $realtime;
+    held_q    = {scan_en_o, quiesce_req_o, quiesce_ack_i, test_mode_o, apb_pready, irq_o};
     cycle_q <= cycle_q + 32'd1;
   end
 
@@ -219,7 +221,6 @@ module tb_lbist #(
     if (edge_log_i === 1'b1) begin
       $fdisplay(edge_file, "%0d %0d %b", cycle_q, (scan_rise == core_rise), held_q);
     end
-    held_q <= {scan_en_o, quiesce_req_o, quiesce_ack_i, test_mode_o, apb_pready, irq_o};
   end
 
   always @(negedge edge_log_i) $fflush(edge_file);

@@ -454,7 +454,8 @@ class LbistEnv:
     # Runs
     # -------------------------------------------------------------------------
     async def configure(self, config):
-        """Write every configuration register of a run, and the mask."""
+        """Write LBIST mode, every configuration register of a run, and the mask."""
+        await self.write("MODE", lm.MODE_LBIST)
         expect = config.expect
         if expect is None:
             expect = 0
