@@ -2,14 +2,6 @@
 # lbist_encoder.py
 # Care-bit encoder for compressed tester patterns
 # =============================================================================
-"""Turns the care bits of one compressed pattern into tester channel data.
-
-A pattern is a list of ``N`` channel words, one for each shift edge, of
-which the first is the clearing edge with ``tester_update_i`` high. The
-encoder solves the linear system of the LFSR with its injectors and the
-phase shifter over GF(2), and :func:`expand` replays the channel data
-through the same equations, so every encoded pattern can be checked.
-"""
 
 import os
 import random
@@ -25,10 +17,8 @@ LFSR_MASK    = (1 << LFSR_WIDTH) - 1
 LFSR_POLY    = 0x2000000400000201
 NUM_CHAINS   = 256
 NUM_CHANNELS = 8
-CHANNEL_SIZE = NUM_CHAINS // NUM_CHANNELS
 INJECT_POS   = (4, 12, 20, 28, 36, 44, 52, 60)
 EXTRA_EDGES  = 8
-MAX_CHAIN    = 1024
 
 
 # -----------------------------------------------------------------------------
@@ -94,6 +84,8 @@ def chain_bit(state, chain):
 # -----------------------------------------------------------------------------
 # Replay of channel data
 # -----------------------------------------------------------------------------
+# A pattern is a list of N channel words, one for each shift edge, the first
+# being the clearing edge with tester_update_i high.
 def edge_states(channel_data, start_state=0):
     """LFSR state before each edge of a pattern, edge 1 first.
 

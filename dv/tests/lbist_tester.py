@@ -2,15 +2,6 @@
 # lbist_tester.py
 # Tester pin driver for the tester modes
 # =============================================================================
-"""Drives the tester pins as an ATE would: the shift clock, scan enable,
-update and the scan-in channels, with the scan-out channels strobed before
-every shift edge.
-
-Every pin change is placed 1 ns after a falling edge of ``test_clk_i``, and
-the strobe 1 ns before the next rising edge, so the setup and hold margins of
-the tester protocol hold at 100 MHz.
-"""
-
 import math
 
 from cocotb.triggers import Timer
@@ -18,6 +9,8 @@ from cocotb.triggers import Timer
 # -----------------------------------------------------------------------------
 # Protocol timing
 # -----------------------------------------------------------------------------
+# Pins change 1 ns after a falling edge of test_clk_i and are strobed 1 ns
+# before the next rising edge, which keeps the setup and hold margins at 100 MHz.
 SHIFT_PERIOD_PS = 10_000
 HOLD_PS         = 1_000
 STROBE_PS       = 1_000
@@ -41,8 +34,8 @@ class TesterDriver:
     """The tester's side of the tester modes.
 
     The driver keeps ``test_clk_i`` low between its own calls, so that a mode
-    change or a capture window can follow any call. ``strobes`` collects what
-    was strobed before every shift edge since the last :meth:`clear`.
+    change or a capture window can follow any call. Setting ``stop`` ends a
+    running :meth:`shift` after its current cycle.
     """
 
     def __init__(self, dut, core_period_ps, period_ps=SHIFT_PERIOD_PS, pins=None):
@@ -55,12 +48,7 @@ class TesterDriver:
         self.core_period_ps = core_period_ps
         self.period_ps = period_ps
         self.high_ps = period_ps // 2
-        self.edges = 0
-        self.strobes = []
         self.stop = False
-
-    def clear(self):
-        self.strobes = []
 
     # -------------------------------------------------------------------------
     # Pin states
@@ -92,13 +80,9 @@ class TesterDriver:
         await Timer(self.period_ps - self.high_ps - HOLD_PS - STROBE_PS, unit="ps")
 
         strobed = strobe_value(self.output.value)
-        if enable:
-            self.strobes.append(strobed)
         await Timer(STROBE_PS, unit="ps")
 
         self.clock.value = 1
-        if enable:
-            self.edges += 1
         await Timer(self.high_ps, unit="ps")
         self.clock.value = 0
         await Timer(HOLD_PS, unit="ps")
