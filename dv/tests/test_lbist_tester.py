@@ -73,7 +73,7 @@ class TesterBench:
         await self.env.cycles(4)
 
     async def release(self):
-        """Scan enable low; in a tester mode this is a capture window."""
+        """Scan enable low, which in a tester mode is a capture window."""
         if self.enable_high and self.mode in TESTER_MODES:
             await self.capture()
         else:
@@ -90,7 +90,7 @@ class TesterBench:
         self.model.capture_burst(self.capture_count, self.time)
 
     def model_pattern(self, channel_data, model=None):
-        """Expected strobes of a compressed pattern; None where unknown.
+        """Expected strobes of a compressed pattern, None where unknown.
 
         An LFSR of unknown value (after a core reset) shifts unknown bits in
         at the clearing edge.
@@ -108,7 +108,7 @@ class TesterBench:
         return strobes
 
     async def pattern(self, channel_data):
-        """Apply a compressed pattern; returns (seen, expected) strobes."""
+        """Apply a compressed pattern and return the (seen, expected) strobes."""
         expected = self.model_pattern(channel_data)
         seen = await self.driver.pattern(channel_data)
         self.enable_high = True
@@ -194,7 +194,7 @@ async def scan_pulses(env, cycles):
 
 
 async def clocked_while_parked(bench, edges):
-    """Run ``test_clk_i`` with scan enable high; returns the scan pulses seen."""
+    """Scan pulses seen while ``test_clk_i`` runs with scan enable high."""
     dut = bench.dut
     core = int(dut.core_pulses_o.value)
     tester = int(dut.tester_pulses_o.value)
@@ -233,7 +233,7 @@ async def apb_write_of_tester_mode_refused(env):
 
 @lbist_test(test_clock=False)
 async def tester_mode_entry_and_exit(env):
-    """Into compressed, across to bypass and out through the TAP; the slice stays held."""
+    """Into compressed, across to bypass and out through the TAP, with the slice held after."""
     dut = env.dut
     tap = await env.tap_init()
     bench = TesterBench(env)
@@ -323,7 +323,7 @@ async def tester_mode_entry_and_exit(env):
 # Compressed patterns
 # -----------------------------------------------------------------------------
 async def compressed_run(env, bench, rng, patterns, what):
-    """Encoded patterns with a capture after each; loads and unloads checked."""
+    """Encoded patterns with a capture after each, loads and unloads checked."""
     compared = 0
     for index in range(patterns):
         care, data = encoded_pattern(rng, bench.lengths)
@@ -342,7 +342,7 @@ async def compressed_run(env, bench, rng, patterns, what):
 
 @lbist_test(test_clock=False)
 async def compressed_encoded_patterns(env):
-    """Encoded patterns load their care bits; the unloads match the model."""
+    """Encoded patterns load their care bits, and the unloads match the model."""
     await env.tap_init()
     bench = TesterBench(env)
     await bench.configure(settle=4, capture=2)
@@ -370,7 +370,7 @@ async def compressed_masked_x_chains(env):
 
 
 async def fault_run(env, faults, capture, seed):
-    """Random patterns on a faulty slice; returns (faulty strobes, good strobes)."""
+    """Random patterns on a faulty slice, returning (faulty strobes, good strobes)."""
     bench = TesterBench(env)
     await bench.configure(settle=4, capture=capture)
     good = bench.model.slice.copy()
@@ -441,7 +441,7 @@ def locate(lengths, channel, distance):
 
 @lbist_test(test_clock=False)
 async def bypass_stream_and_broken_chain(env):
-    """A stream passes every concatenated chain; a broken chain is located."""
+    """A stream passes every concatenated chain, and a broken chain is located."""
     await env.tap_init()
     bench = TesterBench(env)
     await bench.configure(settle=4, capture=2)
@@ -588,3 +588,42 @@ async def tap_reset_in_tester_mode(env):
     assert err == 0 and value & 0x3 == lm.MODE_COMPRESSED, f"MODE {value} err {err}"
     await bench.capture()
     await compressed_run(env, bench, rng, 2, "after the TAP reset")
+
+
+@lbist_test(test_clock=False)
+async def slice_reset_in_tester_mode(env):
+    """A slice reset ends a tester mode, and a tester mode written during it stays functional."""
+    dut = env.dut
+    await env.tap_init()
+    bench = TesterBench(env)
+    await bench.enter(lm.MODE_BYPASS)
+    rng = random.Random(0x51)
+    await bench.bypass([rng.getrandbits(8) for _ in range(20)])
+    bench.driver.park()
+    bench.enable_high = False
+
+    # Slice reset alone, tester clock parked
+    await FallingEdge(dut.clk_i)
+    dut.slice_rst_ni.value = 0
+    await ClockCycles(dut.clk_i, 8)
+    assert int(dut.test_mode_o.value) == 0, "test_mode_o high in the slice reset"
+    assert await read_mode(env) == lm.MODE_FUNCTIONAL, "tester mode kept in the slice reset"
+
+    # A tester mode written while the slice is in reset completes and stays functional
+    for mode in TESTER_MODES:
+        err = await env.tap.write(REG["MODE"], mode)
+        assert err == 0, f"TAP write of MODE {MODE_NAMES[mode]} in the slice reset refused"
+        assert await read_mode(env) == lm.MODE_FUNCTIONAL, "tester mode landed in the slice reset"
+        assert int(dut.test_mode_o.value) == 0
+
+    await FallingEdge(dut.clk_i)
+    dut.slice_rst_ni.value = 1
+    env.model.slice_reset()
+    core, tester = await scan_pulses(env, 30)
+    assert core == 30 and tester == 0, f"functional clock: {core} core, {tester} tester pulses"
+
+    # The tester mode can be entered again
+    bench = TesterBench(env)
+    await bench.enter(lm.MODE_COMPRESSED)
+    assert int(dut.test_mode_o.value) == 1
+    await compressed_run(env, bench, rng, 1, "after the slice reset")
