@@ -150,7 +150,7 @@ Each reset is asserted asynchronously and released two cycles of its own
 clock after the pin rises. The slice-side state of the clock controller (the
 multiplexer select, the functional owner and ``test_mode_o``) is reset only by
 ``slice_rst_ni``, released on ``clk_i``. The rest of the core logic, the LFSR
-and the MISR are reset by ``rst_ni``. The TAP is reset by ``trst_ni``.
+and the MISR are reset by ``rst_ni``, the LFSR and the MISR to zero. The TAP is reset by ``trst_ni``.
 
 A core reset alone stops the sequencer and any capture burst, lowers
 ``scan_en_o`` and ``quiesce_req_o``, returns every register to its reset value
