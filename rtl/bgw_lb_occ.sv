@@ -36,9 +36,8 @@ module bgw_lb_occ
   // ---------------------------------------------------------------------------
   // Hand-over waits
   // ---------------------------------------------------------------------------
-  // Each wait is loaded at the edge that starts a hand-over and counts down to
-  // zero. The select strobe is raised at a fixed count, so the select moves
-  // two cycles after the gates were turned off.
+  // Each wait counts down from the edge that starts a hand-over. The select
+  // strobe fires at a fixed count, two cycles after the gates were turned off.
   localparam int unsigned CountW = SettleW;
 
   localparam logic [CountW-1:0] EnterWait = CountW'(2);
@@ -149,10 +148,12 @@ module bgw_lb_occ
   logic                    sel_tester_q;
   logic                    sel_tester_d;
   logic                    tester_mode;
+  logic                    tester_owned;
   logic                    enter;
   logic                    burst_start;
 
-  assign tester_mode = is_tester_mode(mode_i);
+  assign tester_mode  = is_tester_mode(mode_i);
+  assign tester_owned = (state_q != OccIdle) && (state_q != OccRelease);
 
   always_comb begin
     state_d       = state_q;
@@ -168,6 +169,11 @@ module bgw_lb_occ
       state_d     = OccIdle;
       count_d     = '0;
       tester_en_d = 1'b0;
+    end else if (tester_owned && !tester_mode) begin
+      // Leaving a tester mode also ends a burst, because the owner is then Held
+      state_d     = OccRelease;
+      count_d     = ReleaseWait;
+      tester_en_d = 1'b0;
     end else begin
       unique case (state_q)
         OccIdle: begin
@@ -182,24 +188,15 @@ module bgw_lb_occ
         end
 
         OccEnter, OccHandback: begin
-          sel_tester_d = (count_q == TesterStrobe) && tester_mode;
+          sel_tester_d = count_q == TesterStrobe;
           if (count_q == '0) begin
-            if (tester_mode) begin
-              state_d     = OccTester;
-              tester_en_d = 1'b1;
-            end else begin
-              state_d = OccRelease;
-              count_d = ReleaseWait;
-            end
+            state_d     = OccTester;
+            tester_en_d = 1'b1;
           end
         end
 
         OccTester: begin
-          if (!tester_mode) begin
-            state_d     = OccRelease;
-            count_d     = ReleaseWait;
-            tester_en_d = 1'b0;
-          end else if (se_fall) begin
+          if (se_fall) begin
             burst_start = 1'b1;
             state_d     = OccSettle;
             count_d     = settle_wait;
@@ -300,8 +297,8 @@ module bgw_lb_occ
   // ---------------------------------------------------------------------------
   // Gates and multiplexer
   // ---------------------------------------------------------------------------
-  // pulse_i is already a register of the sequencer, one cycle ahead of its
-  // edge, and goes to the gate without another stage.
+  // pulse_i goes to the gate unregistered, because the sequencer already
+  // registers it one cycle ahead of its edge.
   logic core_en;
   logic core_clk;
   logic tester_clk;
@@ -330,8 +327,9 @@ module bgw_lb_occ
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
-  // test_mode_q changes on clk_i except when a slice reset clears it, and the
-  // sequencer reads that case through slice_in_reset_o.
+  // slice_taken_o is not synchronized. test_mode_q changes on clk_i except when
+  // a slice reset clears it, and the core side learns of that case through
+  // slice_in_reset_o.
   assign test_mode_o = test_mode_q;
   assign slice_taken_o = test_mode_q;
   assign slice_in_reset_o = slice_in_reset;
@@ -370,6 +368,9 @@ module bgw_lb_occ
   `BGW_ASSERT(a_tester_gate_after_select, $rose(tester_en_q) |-> $past(tester_sel_q), clk_i,
               all_live)
   `BGW_ASSERT(a_tester_gate_in_mode, tester_en_q |-> $past(tester_mode), clk_i, all_live)
+  `BGW_ASSERT(a_burst_in_mode, burst_pulse_q |-> $past(tester_mode), clk_i, all_live)
+  `BGW_ASSERT(a_tester_gate_kept, tester_en_q && tester_mode && !se_fall |=> tester_en_q, clk_i,
+              all_live)
 
   `BGW_ASSERT_KNOWN(a_core_en_known, core_en, clk_i, slice_rst_n)
   `BGW_ASSERT_KNOWN(a_tester_en_known, tester_en_q, clk_i, rst_ni)
