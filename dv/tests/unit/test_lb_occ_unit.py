@@ -626,3 +626,36 @@ async def slice_reset_alone(dut, where):
     assert bench.change_edge("clk_sel_o", w - 2, w + 6, 1) == w + 3
     assert bench.change_edge("tester_en_o", w - 2, w + 6, 1) == w + 4
     bench.check_clean()
+
+
+@cocotb.parametrize(delay=[0, 1, 2])
+@cocotb.test()
+async def short_slice_reset_in_entry(dut, delay):
+    """A slice reset pulse shorter than a cycle during a tester mode entry.
+    The register file drops the tester mode once it sees the reset, which
+    the test does at the edge after slice_in_reset_o rises."""
+    bench = Bench(dut)
+    await bench.start()
+    w = await bench.write_mode(COMP)
+    if delay:
+        await bench.at_edge(w + delay)
+    await Timer(100, unit="ps")
+    dut.slice_rst_ni.value = 0
+    start = bench.edge + 1
+    await Timer(200, unit="ps")
+    dut.slice_rst_ni.value = 1
+    while level(dut.slice_in_reset_o) != 1:
+        await bench.edges(1)
+        assert bench.edge < start + 4, "slice reset not seen"
+    await bench.edges(1)
+    dut.mode_i.value = FUNC
+    await bench.edges(20)
+    check_functional(bench, start, bench.edge - 1)
+    for n in range(start, bench.edge):
+        assert bench.value("test_mode_o", n) == 0 and bench.value("clk_sel_o", n) == 0
+    await Timer(700, unit="ps")
+    await bench.tester_pulses_out(3)
+    await bench.edges(2)
+    assert bench.tester_pulses == []
+    check_functional(bench, start, bench.edge - 1)
+    bench.check_clean()
