@@ -5,7 +5,8 @@
 
 LBIST_TB  := $(CURDIR)/dv/tb/bgw_lb_slice_model.sv $(CURDIR)/dv/tb/bgw_lb_clock_monitor.sv \
              $(CURDIR)/dv/tb/tb_lbist.sv
-LBIST_RUN := $(LBIST_TB) -GMaxLen=16
+LBIST_RUN  := $(LBIST_TB) -GMaxLen=32
+LBIST_LONG := $(LBIST_TB) -GMaxLen=1024
 
 # -----------------------------------------------------------------------------
 # Boot configuration: chains 40 and 201 capture X and are masked
@@ -33,10 +34,12 @@ RUN_SHIFT   := \.(shift_lengths|interval_signature)$$
 RUN_QUIESCE := \.(quiesce_latency_cycles|busy_slice_keeps_clock)$$
 RUN_EDGES   := \.(edge_schedule_handshake|second_run_skips_handshake)$$
 RUN_FAULTS  := \.(stuck_at_faults|transition_faults|masked_x_chain)$$
+RUN_LONG    := \.long_chains$$
 
 $(eval $(call lbist_suite,lbist_run_good,tb_lbist,test_lbist_run,$(LBIST_RUN),$(RUN_GOOD)))
 $(eval $(call lbist_suite,lbist_run_shift,tb_lbist,test_lbist_run,$(LBIST_RUN),$(RUN_SHIFT)))
 $(eval $(call lbist_suite,lbist_run_quiesce,tb_lbist,test_lbist_run,$(LBIST_RUN),$(RUN_QUIESCE)))
 $(eval $(call lbist_suite,lbist_run_edges,tb_lbist,test_lbist_run,$(LBIST_RUN),$(RUN_EDGES)))
 $(eval $(call lbist_suite,lbist_run_faults,tb_lbist,test_lbist_run,$(LBIST_RUN),$(RUN_FAULTS)))
+$(eval $(call lbist_suite,lbist_run_long,tb_lbist,test_lbist_run,$(LBIST_LONG),$(RUN_LONG)))
 $(eval $(call lbist_suite,lbist_run_boot,tb_lbist,test_lbist_run,$(LBIST_BOOT) -GBootExpect=$$(BOOT_EXPECT),\.boot_run_twice$$))

@@ -3,13 +3,11 @@
 # lbist_model.py
 # Reference model of the logic test subsystem
 # =============================================================================
-"""Reference model of ``bgw_lbist_top`` and the testbench's slice model.
+"""Reference model of ``bgw_lbist_top`` and of the testbench's slice.
 
-The LFSR, phase shifter, mask, MISR and channel outputs follow the interface
-specification's section 4, the run follows its section 5.2, and the slice
-follows the microarchitecture's section 4.2. Chains are held as bit planes:
-plane ``j`` is a 256-bit integer whose bit ``c`` is cell ``j`` of chain
-``c``, so one shift of every chain is one rotation of the plane list.
+Chains are held as bit planes: plane ``j`` is a 256-bit integer whose bit
+``c`` is cell ``j`` of chain ``c``, so one shift of every chain is one
+rotation of the plane list.
 
 Times passed to the slice are in core clock periods. A transition fault needs
 a change exactly one period before a capture, so shift edges of the tester
@@ -765,7 +763,7 @@ def _poly_powmod(exponent, poly, degree):
 
 
 def self_check():
-    """Properties of the model that hold by construction of the specification."""
+    """Properties that the model must have whatever the design does."""
     import random
 
     rng = random.Random(7)

@@ -7,7 +7,7 @@ import copy
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge
 
 from lbist_env import ALL_WORD, RunConfig, lbist_test
 from model import lbist_model as lm
@@ -110,7 +110,7 @@ async def good_slice_seeds(env):
              rng.getrandbits(64) | 1]
     signatures = set()
     for seed in seeds:
-        config = RunConfig(seed=seed, patterns=6, shift_len=env.max_len)
+        config = RunConfig(seed=seed, patterns=12, shift_len=env.max_len)
         outcome = await fresh_run(env, config, f"seed 0x{seed:x}")
         signatures.add(outcome.signature)
     assert len(signatures) == len(seeds), "two seeds gave one signature"
@@ -128,7 +128,7 @@ async def dividers(env):
     """Dividers 1, 2, 4 and 8 give the same good signature and the exact run length."""
     signatures = set()
     for divider in (1, 2, 4, 8):
-        config = RunConfig(seed=0x5A5A1234, patterns=4, shift_len=env.max_len, divider=divider)
+        config = RunConfig(seed=0x5A5A1234, patterns=6, shift_len=env.max_len, divider=divider)
         outcome = await fresh_run(env, config, f"D {divider}")
         signatures.add(outcome.signature)
     assert len(signatures) == 1, "divider changed the signature of a good slice"
@@ -139,7 +139,7 @@ async def capture_pulses(env):
     """K from 1 to 4, each against the model."""
     signatures = set()
     for capture in (1, 2, 3, 4):
-        config = RunConfig(seed=0x77AA, patterns=5, shift_len=env.max_len, capture=capture)
+        config = RunConfig(seed=0x77AA, patterns=8, shift_len=env.max_len, capture=capture)
         outcome = await fresh_run(env, config, f"K {capture}")
         signatures.add(outcome.signature)
     assert len(signatures) == 4, "capture count did not change the signature"
@@ -172,9 +172,9 @@ async def shift_lengths(env):
 @lbist_test()
 async def interval_signature(env):
     """A shorter run ends with the longer run's MISR after its pattern P'."""
-    long_config = RunConfig(seed=0xFEEDFACE, patterns=9, shift_len=env.max_len, capture=3)
+    long_config = RunConfig(seed=0xFEEDFACE, patterns=12, shift_len=env.max_len, capture=3)
     long_run = await fresh_run(env, long_config, "long run")
-    for patterns in (1, 4, 8):
+    for patterns in (1, 5, 11):
         config = RunConfig(**{**long_config.__dict__, "patterns": patterns})
         outcome = await fresh_run(env, config, f"P {patterns}")
         assert outcome.signature == long_run.model.interval[patterns - 1], (
@@ -257,7 +257,8 @@ async def busy_slice_keeps_clock(env):
     delay = 60
     env.set_quiesce_delay(delay)
     await env.edge_log_start()
-    config = RunConfig(seed=0xD1A1, patterns=2, shift_len=env.max_len, timeout=100)
+    config = RunConfig(seed=0xD1A1, patterns=3, shift_len=env.max_len, divider=4,
+                       capture=4, settle=3, timeout=100)
     outcome = await env.run(config)
     records = await env.edge_log_stop()
     env.check(outcome, "busy slice")
@@ -293,7 +294,7 @@ async def stuck_at_faults(env):
     """Stuck-at faults fail, with the MISR equal to the model's faulty signature."""
     rng = random.Random(env.seed + 11)
     cells = env.model.slice.cells
-    config = RunConfig(seed=0x5A17, patterns=8, shift_len=env.max_len)
+    config = RunConfig(seed=0x5A17, patterns=10, shift_len=env.max_len)
     await env.slice_reset()
     cases = [detected_faults(env, config, FAULT_STUCK0, 1, rng),
              detected_faults(env, config, FAULT_STUCK1, 1, rng),
@@ -318,7 +319,7 @@ async def transition_faults(env):
     for kind in (FAULT_SLOW_RISE, FAULT_SLOW_FALL):
         await env.set_faults([])
         await env.slice_reset()
-        base = RunConfig(seed=0x7A17, patterns=8, shift_len=env.max_len)
+        base = RunConfig(seed=0x7A17, patterns=10, shift_len=env.max_len)
         faults = detected_faults(env, base, kind, 4, rng, captures=(2, 3))
         for capture in (1, 2, 3):
             await env.set_faults([])
@@ -353,6 +354,27 @@ async def masked_x_chain(env):
         signatures.add(outcome.signature)
     assert len(signatures) == 1, "the X values reached the signature"
     await env.set_x_chains(0)
+
+
+@lbist_test()
+async def long_chains(env):
+    """Chains of up to MaxLen cells at S of MaxLen and of 1,024, D 8, and a stuck-at fault."""
+    rng = random.Random(env.seed + 37)
+    config = RunConfig(seed=rng.getrandbits(64), patterns=3, shift_len=env.max_len)
+    await fresh_run(env, config, f"S {env.max_len}")
+    config = RunConfig(seed=rng.getrandbits(64), patterns=2, shift_len=1024, divider=8,
+                       capture=4, settle=15)
+    await fresh_run(env, config, "S 1024, D 8")
+
+    config = RunConfig(seed=rng.getrandbits(64), patterns=2, shift_len=env.max_len)
+    await env.slice_reset()
+    faults = detected_faults(env, config, FAULT_STUCK1, 1, rng)
+    good = other_prediction(env, config, faults=[])
+    await env.set_faults(faults)
+    outcome = await env.run(RunConfig(**{**config.__dict__, "expect": good.signature}))
+    env.check(outcome, str(faults[0]))
+    assert outcome.status & lm.STATUS_FAIL, "stuck-at fault passed"
+    await env.set_faults([])
 
 
 # -----------------------------------------------------------------------------
