@@ -32,7 +32,7 @@ LBIST_BOOT := $(LBIST_TB) -GMaxLen=16 -GBootSeed=$(BOOT_SEED) -GBootPatterns=6 \
 RUN_GOOD    := \.(good_slice_seeds|first_run_after_reset|dividers|capture_pulses|settle_cycles)$$
 RUN_SHIFT   := \.(shift_lengths|interval_signature)$$
 RUN_QUIESCE := \.(quiesce_latency_cycles|busy_slice_keeps_clock)$$
-RUN_EDGES   := \.(edge_schedule_handshake|second_run_skips_handshake)$$
+RUN_EDGES   := \.(edge_schedule_handshake|second_run_skips_handshake|tap_register_access)$$
 RUN_FAULTS  := \.(stuck_at_faults|transition_faults|masked_x_chain)$$
 RUN_LONG    := \.long_chains$$
 

@@ -266,6 +266,24 @@ async def busy_slice_keeps_clock(env):
     check_schedule(records, outcome.start_edge, config, handshake=True, delay=delay)
 
 
+@lbist_test()
+async def tap_register_access(env):
+    """IDCODE, a register read and write through REG_ACCESS, and the status scan."""
+    tap = await env.tap_init()
+    idcode = await tap.idcode()
+    assert idcode == env.id_code, f"IDCODE 0x{idcode:08x}"
+    data, err = await tap.read(lm.REG["ID"])
+    assert (data, err) == (lm.ID_VALUE, 0), f"ID through the TAP: 0x{data:08x}, err {err}"
+    err = await tap.write(lm.REG["SEED_LO"], 0x13579BDF)
+    assert err == 0, "TAP write of SEED_LO refused"
+    assert await env.read("SEED_LO") == 0x13579BDF, "TAP write did not land"
+    data, err = await tap.read(0x100)
+    assert err == 1, "TAP access at 0x100 not refused"
+    await env.write("MODE", lm.MODE_LBIST)
+    status = await tap.status()
+    assert status >> 8 == lm.MODE_LBIST, f"status scan 0x{status:03x} lacks MODE"
+
+
 # -----------------------------------------------------------------------------
 # Faults
 # -----------------------------------------------------------------------------
