@@ -470,13 +470,14 @@ be written only through the TAP, and an APB write of 2 or 3 completes with
 ``PSLVERR`` and changes nothing. A mode write while ``BUSY`` is refused
 (section 6.3).
 
-Entering a tester mode takes the slice: the core gate is turned off after the
-edge at which the write is performed, ``test_mode_o`` rises after that edge,
-the multiplexer moves to the tester clock at the third edge, and the tester
-gate is enabled from the fourth. Leaving a tester mode turns the tester gate
-off after the edge at which the write is performed and moves the multiplexer
-to the core clock at the third edge, and the slice stays held. A change
-between the two tester modes keeps the tester clock. Every mode change into
+Entering a tester mode takes the slice. With the write performed at edge
+``w``, the last functional pulse can fall at edge ``w+1``, ``test_mode_o``
+rises after edge ``w+1``, the multiplexer moves to the tester clock at edge
+``w+3``, and the tester gate passes ``test_clk_i`` from edge ``w+4``. Leaving a
+tester mode turns the tester gate off after edge ``w+1``, ends a capture burst
+in progress with no pulse after edge ``w+1``, and moves the multiplexer to the
+core clock at edge ``w+3``, and the slice stays held. A change between the
+two tester modes keeps the tester clock. Every mode change into
 or out of a tester mode must be made with ``test_clk_i`` low, which the
 tester protocol ensures (section 7).
 
@@ -521,7 +522,10 @@ are the following.
   edge after the fall, the multiplexer moves to the core clock at edge
   ``a+2``, ``K`` pulses follow at edges ``a+G+3`` to ``a+G+K+2``, and the
   multiplexer returns to the tester clock at edge ``a+G+K+5``. The core
-  gate's pulses are full periods of ``clk_i`` on consecutive edges.
+  gate's pulses are full periods of ``clk_i`` on consecutive edges. The
+  tester modes take ``K`` and ``G`` from ``CLOCKING`` without the range check
+  of a ``START``, so a ``K`` of 0 gives one pulse, a ``K`` above 4 gives four,
+  and a ``G`` below 2 acts as 2.
 - A mode change into, out of or between the tester modes is made with
   ``test_clk_i`` low and ``tester_se_i`` low, from 10 core cycles before the
   TAP's write is performed until the TAP reports the access done.
