@@ -589,18 +589,18 @@ class RunResult:
 class LbistModel:
     """The subsystem's LFSR and MISR with the slice model beside them.
 
-    ``lfsr`` is None while its value is unknown (after a core reset, whose
-    LFSR value the specification does not give), and the init pulse of the
-    next run then shifts unknown bits into the chains.
+    A core reset returns the LFSR and the MISR to zero. An ``lfsr`` of None
+    stands for an unknown value, whose init pulse shifts unknown bits into
+    the chains.
     """
 
-    def __init__(self, max_len=DEFAULT_MAX_LEN, faults=(), x_chains=0, lfsr=None):
+    def __init__(self, max_len=DEFAULT_MAX_LEN, faults=(), x_chains=0, lfsr=0):
         self.slice = SliceModel(max_len, faults, x_chains)
         self.shifter = phase_shifter()
         self.lfsr = lfsr
         self.misr = 0
 
-    def core_reset(self, lfsr=None):
+    def core_reset(self, lfsr=0):
         self.lfsr = lfsr
         self.misr = 0
 
@@ -655,7 +655,7 @@ class LbistModel:
 
 
 def good_signature(seed, patterns, shift_len, divider=1, capture=2, settle=4, mask=0,
-                   max_len=DEFAULT_MAX_LEN, faults=(), x_chains=0, lfsr=None):
+                   max_len=DEFAULT_MAX_LEN, faults=(), x_chains=0, lfsr=0):
     """Signature of a run on a freshly reset slice."""
     model = LbistModel(max_len, faults, x_chains, lfsr)
     return model.run(seed, patterns, shift_len, divider, capture, settle, mask)
@@ -914,8 +914,8 @@ def main(argv):
     sig.add_argument("--settle", type=int, default=4)
     sig.add_argument("--mask", type=_number, default=0)
     sig.add_argument("--x-chains", type=_number, default=0)
-    sig.add_argument("--lfsr", type=_number, default=None,
-                     help="LFSR before the init pulse, unknown if not given")
+    sig.add_argument("--lfsr", type=_number, default=0,
+                     help="LFSR before the init pulse, zero after a core reset")
     sig.add_argument("--decimal", action="store_true", help="print in decimal")
     sub.add_parser("check", help="self-checks of the model")
     args = parser.parse_args(argv)

@@ -216,8 +216,7 @@ class LbistEnv:
     """Clocks, resets, APB, TAP, slice controls and the model of one test.
 
     ``model`` follows the slice and the LFSR across runs: a slice reset
-    clears its cells, and a core reset makes its LFSR unknown, because the
-    specification gives no reset value for it.
+    clears its cells, and a core reset returns its LFSR and MISR to zero.
     """
 
     def __init__(self, dut, seed=None):
@@ -267,7 +266,7 @@ class LbistEnv:
         dut.slice_rst_ni.value = 1
         await ClockCycles(dut.clk_i, 4)
         dut.trst_ni.value = 1
-        await self.core_reset(boot_en=boot_en, lfsr=None)
+        await self.core_reset(boot_en=boot_en)
         dut.monitor_en_i.value = 1
         bus = ApbBus.from_prefix(dut, "apb")
         self.apb = ApbMaster(bus, dut.clk_i, timeout_max=200000, seednum=self.seed)
@@ -289,7 +288,7 @@ class LbistEnv:
             self._test_clock = None
             dut.test_clk_i.value = 0
 
-    async def core_reset(self, cycles=4, boot_en=0, lfsr=None):
+    async def core_reset(self, cycles=4, boot_en=0, lfsr=0):
         """Core reset alone, asserted after a falling edge and released after a rising edge.
 
         Returns once the block's own reset has ended (two cycles after the pin).

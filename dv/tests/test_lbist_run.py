@@ -168,6 +168,11 @@ async def shift_lengths(env):
     config = RunConfig(seed=0x31338, patterns=3, shift_len=3, divider=2)
     await env.run_and_check(config, "S 3 after a run")
 
+    # After a core reset the init pulse shifts in the value of a zero LFSR
+    await env.core_reset()
+    config = RunConfig(seed=0x31339, patterns=4, shift_len=env.max_len // 2 + 1, capture=3)
+    await env.run_and_check(config, "S under MaxLen after a core reset")
+
 
 @lbist_test()
 async def interval_signature(env):
