@@ -30,7 +30,7 @@ all: lint test elab
 # Everything continuous integration runs. The long targets run side by side,
 # each with fewer jobs of its own, so that the tail of one fills the cores
 # that another leaves idle.
-ci: lint elab
+ci: lint elab model-check encode-rate
 	$(MAKE) --no-print-directory -j4 test mutants formal coverage \
 	  MUTANT_JOBS=4 COV_JOBS=3 FORMAL_JOBS=3
 
@@ -90,6 +90,14 @@ test:
 	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-,$(SUITES))
 	@echo "summary of $(words $(SUITES)) suites:"
 	@$(PYTHON) dv/check_results.py $(foreach s,$(SUITES),$(BUILD)/$(s)/results.xml)
+
+# -----------------------------------------------------------------------------
+# Self-checks of the logic test subsystem's reference model
+# -----------------------------------------------------------------------------
+.PHONY: model-check
+
+model-check:
+	$(PYTHON) dv/model/lbist_model.py check
 
 # -----------------------------------------------------------------------------
 # Elaboration by the synthesis reader
