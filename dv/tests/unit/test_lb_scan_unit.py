@@ -156,15 +156,14 @@ def x_power(count, poly):
 # Scan registers at one edge, section 4
 # -----------------------------------------------------------------------------
 class ScanModel:
-    """The LFSR's reset value is not specified, so it is unknown until a seed
-    load or a tester clear."""
+    """Both registers reset to zero (section 3.2)."""
 
     def __init__(self):
-        self.lfsr = None
+        self.lfsr = 0
         self.misr = 0
 
     def reset(self):
-        self.lfsr = None
+        self.lfsr = 0
         self.misr = 0
 
     def edge(self, stim):
@@ -172,7 +171,7 @@ class ScanModel:
         if mode == LBIST:
             if stim["lfsr_load"]:
                 self.lfsr = stim["seed"]
-            elif stim["lfsr_shift"] and self.lfsr is not None:
+            elif stim["lfsr_shift"]:
                 self.lfsr = lfsr_step(self.lfsr)
             if stim["misr_clear"]:
                 self.misr = 0
@@ -181,7 +180,7 @@ class ScanModel:
         elif mode == COMP and stim["tester_se"]:
             if stim["tester_update"]:
                 self.lfsr = 0
-            elif self.lfsr is not None:
+            else:
                 self.lfsr = lfsr_step(self.lfsr, stim["tester_si"])
 
 
@@ -236,12 +235,9 @@ class Bench:
         self.expect("misr_o", int(dut.misr_o.value), model.misr)
         self.expect("tester_so_o", int(dut.tester_so_o.value),
                     channel_outputs(stim["mode"], stim["chain_so"], stim["mask"]))
-        if model.lfsr is not None:
-            self.expect("lfsr", int(dut.u_decomp.lfsr_q.value), model.lfsr)
-        if model.lfsr is not None or stim["mode"] in (FUNC, BYPASS):
-            want = chain_inputs(stim["mode"], model.lfsr or 0, stim["chain_so"],
-                                stim["tester_si"])
-            self.expect("chain_si_o", int(dut.chain_si_o.value), want)
+        self.expect("lfsr", int(dut.u_decomp.lfsr_q.value), model.lfsr)
+        want = chain_inputs(stim["mode"], model.lfsr, stim["chain_so"], stim["tester_si"])
+        self.expect("chain_si_o", int(dut.chain_si_o.value), want)
 
     async def cycle(self, stim):
         """Drive in the low phase, check, and take one scan clock edge."""
@@ -302,7 +298,8 @@ def random_stim(rng, mode, mask):
 # -----------------------------------------------------------------------------
 @cocotb.test()
 async def reset_state(dut):
-    """Reset clears the MISR, and functional mode drives zero on both outputs."""
+    """Reset clears the LFSR and the MISR, and functional mode drives zero on
+    both outputs."""
     bench = Bench(dut)
     await bench.start()
     rng = random.Random(11)
@@ -429,8 +426,8 @@ async def random_modes(dut):
 
 @cocotb.test()
 async def reset_in_traffic(dut):
-    """A reset in mid-run clears the MISR at once, and the first edge after it
-    loads, clears and steps as usual."""
+    """A reset in mid-run clears the LFSR and the MISR at once, and the first
+    edge after it loads, clears and steps as usual."""
     bench = Bench(dut)
     await bench.start()
     rng = random.Random(31)
@@ -447,6 +444,7 @@ async def reset_in_traffic(dut):
         dut.rst_ni.value = 0
         await Timer(1, unit="ns")
         assert int(dut.misr_o.value) == 0, "MISR not cleared by reset"
+        assert bench.lfsr_value() == 0, "LFSR not cleared by reset"
         bench.model.reset()
         await FallingEdge(dut.scan_clk_i)
         await RisingEdge(dut.scan_clk_i)
