@@ -3,6 +3,7 @@
 # Logic test aborts and resets at each run phase
 # =============================================================================
 
+import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 from lbist_env import RunConfig, lbist_test
@@ -327,13 +328,23 @@ async def tap_access_across_core_reset(env):
     dut.rst_ni.value = 1
     released = env.edge
     env.model.core_reset()
+
+    # The instruction is kept, so this scan reaches Capture-DR at its second TCK edge
+    async def capture_edge():
+        await RisingEdge(dut.tck_i)
+        await RisingEdge(dut.tck_i)
+        return env.edge
+
+    watcher = cocotb.start_soon(capture_edge())
+    tap.jtag.explict_ir = False
     _, done, _ = await tap.reg_scan()
-    captured = env.edge
+    tap.jtag.explict_ir = True
+    captured = await watcher
     rdata, err = await tap.result()
     assert err == 1, "access pending across the core reset completed without the error status"
-    dut._log.info(f"first capture {captured - released} cycles after the release, done {done}")
-    if captured - released < 64:
-        assert done == 0, f"TAP access done {captured - released} cycles after the reset ended"
+    dut._log.info(f"first capture {captured - released} cycles after the release")
+    assert captured - released < 64, "first capture too late to see the access still open"
+    assert done == 0, f"TAP access done {captured - released} cycles after the reset ended"
     assert await env.read("SEED_LO") == RESET_VALUE["SEED_LO"], "pending TAP write was performed"
 
     # The next access is performed normally
