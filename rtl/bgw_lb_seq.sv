@@ -228,7 +228,7 @@ module bgw_lb_seq
   // Next edge
   // ---------------------------------------------------------------------------
   always_comb begin
-    phase_d         = phase_q;
+    phase_d         = busy_q ? phase_q : LbPhaseIdle;
     step_d          = step_q;
     div_left_d      = div_left_q;
     div_end_d       = div_end_q;
@@ -272,8 +272,9 @@ module bgw_lb_seq
     end
 
     // Run end
+    // The compare takes both cycles after E, so PHASE shows it up to DONE
     if (run_end) begin
-      phase_d   = LbPhaseIdle;
+      phase_d   = end_compare ? LbPhaseCompare : LbPhaseIdle;
       busy_d    = 1'b0;
       done_d    = 1'b1;
       pass_d    = end_compare && misr_match;
@@ -465,7 +466,10 @@ module bgw_lb_seq
   `BGW_ASSERT(a_done_pulse, done_q |=> !done_q, clk_i, rst_ni)
   `BGW_ASSERT(a_done_not_busy, done_q |-> !busy_q && $past(busy_q), clk_i, rst_ni)
   `BGW_ASSERT(a_busy_falls_done, $fell(busy_q) |-> done_q, clk_i, rst_ni)
-  `BGW_ASSERT(a_idle_phase, busy_q == (phase_q != LbPhaseIdle), clk_i, rst_ni)
+  `BGW_ASSERT(a_busy_phase, busy_q |-> phase_q != LbPhaseIdle, clk_i, rst_ni)
+  `BGW_ASSERT(a_idle_phase, !busy_q && !done_q |-> phase_q == LbPhaseIdle, clk_i, rst_ni)
+  `BGW_ASSERT(a_done_phase, done_q |-> phase_q == (pass_q || fail_q ? LbPhaseCompare : LbPhaseIdle),
+              clk_i, rst_ni)
   `BGW_ASSERT(a_one_outcome, done_q |-> $onehot0({pass_q, fail_q, aborted_q, err_q != LbErrNone}),
               clk_i, rst_ni)
   `BGW_ASSERT(a_divider_range, div_left_q <= divider_left_q, clk_i, rst_ni)

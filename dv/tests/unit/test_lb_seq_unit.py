@@ -185,6 +185,10 @@ def expected_trace(case):
             exp["quiesce_req"] = 1
         if t == x + 1:
             exp.update(done=1, pass_=out.pass_, fail=out.fail, aborted=out.aborted, err=out.err)
+            # T1 is two compare cycles, E+1 and E+2, so a run that reaches
+            # its compare shows it up to the edge that sets DONE
+            if out.compare_edge is not None:
+                exp["phase"] = COMPARE
         if t > c:
             limit = min(t - 1, x)
             exp["patterns_done"] = (
