@@ -472,7 +472,7 @@ module bgw_lb_seq
               clk_i, rst_ni)
   `BGW_ASSERT(a_one_outcome, done_q |-> $onehot0({pass_q, fail_q, aborted_q, err_q != LbErrNone}),
               clk_i, rst_ni)
-  `BGW_ASSERT(a_divider_range, div_left_q <= divider_left_q, clk_i, rst_ni)
+  `BGW_ASSERT(a_divider_range, busy_q |-> div_left_q <= divider_left_q, clk_i, rst_ni)
 
   // Clock controller and slice
   `BGW_ASSERT(a_take_pulse, take_o |=> !take_o, clk_i, rst_ni)

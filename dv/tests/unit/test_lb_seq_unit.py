@@ -488,6 +488,19 @@ async def abort_idle_and_after_end(dut):
 
 
 @cocotb.test()
+async def abort_then_smaller_divider(dut):
+    """A run cut in mid-step at D=8, then runs at D=1 and D=2."""
+    wide = Config(divider=8, shift_len=4, settle=2, capture=2, patterns=1, timeout=4)
+    cases = [
+        Case(wide, start=3, skip=True, aborts=[3 + first_edge(wide, LOAD) + 3], name="D=8 cut"),
+        Case(Config(1, 3, 2, 1, 2, timeout=4), start=2, skip=True, name="D=1 after"),
+        Case(wide, start=3, ack_after=2, resets=[5 + first_edge(wide, UNLOAD) + 5], name="D=8 reset"),
+        Case(Config(2, 2, 3, 4, 1, timeout=4), start=2, ack_after=1, name="D=2 after"),
+    ]
+    await run_cases(dut, cases)
+
+
+@cocotb.test()
 async def slice_reset_each_phase(dut):
     """A synchronized slice reset at every phase ends the run with SLICE_RESET."""
     await run_cases(dut, interrupt_cases("reset"))
