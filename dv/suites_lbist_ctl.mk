@@ -10,7 +10,7 @@ LBIST_CTL := $(CURDIR)/dv/tb/bgw_lb_slice_model.sv $(CURDIR)/dv/tb/bgw_lb_clock_
 # Test groups, split so that each suite runs in a few minutes
 # -----------------------------------------------------------------------------
 CTL_ERRORS := \.(reset_values|field_bits|start_outside_lbist_mode|start_in_tester_mode|start_field_ranges|apb_tester_mode_refused|read_only_writes|unmapped_offsets|partial_strobes|bad_command_codes|abort_while_idle)$$
-CTL_BUSY   := \.(busy_writes_refused|busy_tap_writes_refused|quiesce_timeout|signature_mismatch|status_phase_walk)$$
+CTL_BUSY   := \.(boot_run_refusals|busy_writes_refused|busy_tap_writes_refused|quiesce_timeout|signature_mismatch|status_phase_walk)$$
 CTL_IRQ    := \.(irq_clear_and_enable|irq_event_and_clear|irq_enable_masking)$$
 CTL_PORTS  := \.(apb_tap_same_register|apb_tap_different_registers|apb_tap_interleaved_reads)$$
 CTL_ABORT  := \.(abort_each_phase|abort_at_acknowledge|abort_in_compare)$$

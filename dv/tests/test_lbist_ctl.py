@@ -1000,3 +1000,61 @@ async def apb_tap_interleaved_reads(env):
             assert (data, err) == (expected, 0), f"TAP read of {tap_name} 0x{data:x} err {err}"
             wrong = await task
             assert not wrong, "APB reads beside the TAP: " + "; ".join(wrong[:4])
+
+
+# -----------------------------------------------------------------------------
+# Boot run
+# -----------------------------------------------------------------------------
+@lbist_test()
+async def boot_run_refusals(env):
+    """The boot run is busy from its first cycle: writes and START refused, ABORT taken."""
+    dut = env.dut
+    bus = TimedApb(env)
+    await env.slice_reset()
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 0
+    dut.boot_en_i.value = 1
+    await env.cycles(4)
+    await Timer(100, unit="ps")
+    dut.rst_ni.value = 1
+    release = env.edge
+    env.model.core_reset()
+
+    # Setup phase in the first cycle after the reset ends
+    first = await bus.write("MODE", lm.MODE_FUNCTIONAL, edge=release + 4)
+    assert (first.edge, first.err) == (release + 4, 1), f"first MODE write of the boot run {first}"
+    mode = await bus.read("MODE", edge=release + 7)
+    assert mode.rdata == lm.MODE_LBIST, f"MODE {mode.rdata} in the boot run"
+    status = await bus.read("STATUS", edge=release + 10)
+    assert status.rdata & lm.STATUS_BUSY, f"STATUS 0x{status.rdata:x} in the boot run"
+
+    for name, values in (await busy_values()).items():
+        for value in values:
+            await expect_refused(env, name, value, "in the boot run")
+    assert await env.apb_write(REG["CMD"], lm.CMD_START) == 1, "START in the boot run accepted"
+    values = await read_all(env, CONFIG_NAMES + ["MODE", "ERROR"])
+    expected = {name: RESET_VALUE[name] for name in CONFIG_NAMES}
+    expected.update(MODE=lm.MODE_LBIST, ERROR=lm.ERROR_NONE)
+    assert values == expected, f"boot run registers changed: {values}"
+    assert level(dut.lbist_done_o) == 0 and level(dut.lbist_pass_o) == 0
+    await env.write("IRQ_ENABLE", lm.IRQ_DONE)
+
+    # ABORT ends the boot run without a pass
+    await env.write("CMD", lm.CMD_ABORT)
+    await env.cycles(4)
+    status = await env.read("STATUS")
+    assert status & (lm.STATUS_DONE | lm.STATUS_ABORTED | lm.STATUS_BOOT_DONE) == (
+        lm.STATUS_DONE | lm.STATUS_ABORTED | lm.STATUS_BOOT_DONE), f"STATUS 0x{status:x}"
+    assert not status & (lm.STATUS_PASS | lm.STATUS_FAIL | lm.STATUS_BUSY)
+    assert level(dut.lbist_done_o) == 1 and level(dut.lbist_pass_o) == 0
+    assert level(dut.irq_o) == 1
+    dut.boot_en_i.value = 0
+
+    # A later passing run changes neither boot output
+    await env.slice_reset()
+    env.model.lfsr = None
+    outcome = await env.run_and_check(RunConfig(seed=0xB007, patterns=2, shift_len=env.max_len),
+                                      "run after the boot run")
+    assert outcome.status & lm.STATUS_BOOT_DONE
+    assert level(dut.lbist_done_o) == 1 and level(dut.lbist_pass_o) == 0, (
+        "a later run changed lbist_done_o or lbist_pass_o")

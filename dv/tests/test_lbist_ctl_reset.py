@@ -119,6 +119,20 @@ async def begin_run(env, bus, config, irq_enable=lm.IRQ_DONE):
     return start, start + 2 + QUIESCE_DELAY
 
 
+async def every_phase(env, points, body):
+    """Run ``body`` for each phase point and report every phase that fails."""
+    failures = []
+    for index, (name, point) in enumerate(points):
+        try:
+            await body(index, name, point)
+        except AssertionError as error:
+            failures.append(f"{name}: {error}".splitlines()[0])
+            env.dut._log.error(f"phase {name} failed: {error}")
+            await env.slice_reset()
+            env.model.lfsr = None
+    assert not failures, f"{len(failures)} of {len(points)} phases fail: " + " | ".join(failures)
+
+
 async def run_after(env, seed, what):
     """A later run matches the model, from whatever the earlier one left."""
     config = RunConfig(seed=seed, patterns=2, shift_len=env.max_len)
@@ -183,9 +197,12 @@ async def abort_each_phase(env):
     bus = TimedApb(env)
     config = run_config(env, 0xAB0A7)
     points = [("quiesce wait", None)] + phase_points(config)
-    for index, (name, point) in enumerate(points):
+
+    async def body(index, name, point):
         await check_abort(env, bus, config, point, name)
         await run_after(env, 0x5000 + index, f"run after an abort in {name}")
+
+    await every_phase(env, points, body)
 
 
 @lbist_test()
@@ -272,7 +289,8 @@ async def core_reset_each_phase(env):
     bus = TimedApb(env)
     config = run_config(env, 0xC02E)
     points = [("quiesce wait", None)] + phase_points(config) + [("compare", None)]
-    for index, (name, point) in enumerate(points):
+
+    async def body(index, name, point):
         start, e0 = await begin_run(env, bus, config)
         if name == "quiesce wait":
             edge = start + 4
@@ -311,6 +329,8 @@ async def core_reset_each_phase(env):
         await env.slice_reset()
         assert level(dut.test_mode_o) == 0
         await run_after(env, 0xC100 + index, f"run after {label}")
+
+    await every_phase(env, points, body)
 
 
 @lbist_test()
@@ -382,7 +402,8 @@ async def slice_reset_each_phase(env):
                                 config.capture, config.settle)
     activity = {step.edge: step.misr for step in schedule}
     points = [("quiesce wait", None)] + phase_points(config) + [("compare", None)]
-    for index, (name, point) in enumerate(points):
+
+    async def body(index, name, point):
         start, e0 = await begin_run(env, bus, config, irq_enable=lm.IRQ_ERROR)
         if name == "quiesce wait":
             fall = start + 4
@@ -433,6 +454,8 @@ async def slice_reset_each_phase(env):
         # The LFSR's value after the cut is not given, so the model takes it as unknown
         env.model.lfsr = None
         await run_after(env, 0x5200 + index, f"run after {label}")
+
+    await every_phase(env, points, body)
 
 
 @lbist_test()
