@@ -23,3 +23,4 @@ synth-lbist:
 	@grep -E "SDC-002" $(LBIST_SYNTH_STEM).log && (echo "constraints not applied"; exit 1) || true
 	@test "$$(grep -c '^ *ICGx1_ASAP7_75t_R ' $(LBIST_SYNTH_STEM).v)" = "$(LBIST_GATE_COUNT)" \
 	  || (echo "clock gates not mapped to the gating cell"; exit 1)
+	@grep -A1 "^clock " $(LBIST_SYNTH_STEM).rpt | grep -v "^--"

@@ -8,10 +8,10 @@ source tools/synth.tcl
 
 set clocks {core_clk scan_core test_clk scan_test tck}
 
-set report [open $stem.rpt a]
-puts $report "\nworst setup slack by capturing clock"
-close $report
 foreach clock $clocks {
+  set report [open $stem.rpt a]
+  puts $report "clock $clock"
+  close $report
   report_checks -to [get_clocks $clock] -path_delay max -format end -group_path_count 5 >> $stem.rpt
 }
 
