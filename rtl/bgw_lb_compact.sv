@@ -42,24 +42,20 @@ module bgw_lb_compact
   // ---------------------------------------------------------------------------
   // MISR
   // ---------------------------------------------------------------------------
-  logic             lbist_mode;
   logic [MisrW-1:0] misr_step;
   logic [MisrW-1:0] misr_d;
   logic [MisrW-1:0] misr_q;
 
-  assign lbist_mode = mode_i == LbModeLbist;
 
   // Multiply by x, internal form, plus the input
-  assign misr_step  = {misr_q[MisrW-2:0], 1'b0} ^ (misr_q[MisrW-1] ? MisrPoly : '0) ^ misr_in;
+  assign misr_step = {misr_q[MisrW-2:0], 1'b0} ^ (misr_q[MisrW-1] ? MisrPoly : '0) ^ misr_in;
 
   always_comb begin
     misr_d = misr_q;
-    if (lbist_mode) begin
-      if (misr_clear_i) begin
-        misr_d = '0;
-      end else if (misr_shift_i) begin
-        misr_d = misr_step;
-      end
+    if (misr_clear_i) begin
+      misr_d = '0;
+    end else if (misr_shift_i) begin
+      misr_d = misr_step;
     end
   end
 
@@ -97,9 +93,13 @@ module bgw_lb_compact
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  logic lbist_mode;
+
+  assign lbist_mode = mode_i == LbModeLbist;
+
   `BGW_ASSERT(a_clear_shift_excl, !(misr_clear_i && misr_shift_i), scan_clk_i, rst_ni)
   `BGW_ASSERT(a_ctl_lbist_only, (misr_clear_i || misr_shift_i) |-> lbist_mode, scan_clk_i, rst_ni)
-  `BGW_ASSERT(a_clear_empties, (lbist_mode && misr_clear_i) |=> (misr_q == '0), scan_clk_i, rst_ni)
+  `BGW_ASSERT(a_clear_empties, misr_clear_i |=> (misr_q == '0), scan_clk_i, rst_ni)
   `BGW_ASSERT(a_channels_quiet, !is_tester_mode(mode_i) |-> (tester_so_o == '0), scan_clk_i, rst_ni)
 
 endmodule

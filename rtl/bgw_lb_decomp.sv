@@ -33,15 +33,13 @@ module bgw_lb_decomp
   // ---------------------------------------------------------------------------
   // LFSR
   // ---------------------------------------------------------------------------
-  logic             lbist_mode;
   logic             comp_mode;
   logic [LfsrW-1:0] inject;
   logic [LfsrW-1:0] lfsr_step;
   logic [LfsrW-1:0] lfsr_d;
   logic [LfsrW-1:0] lfsr_q;
 
-  assign lbist_mode = mode_i == LbModeLbist;
-  assign comp_mode  = mode_i == LbModeComp;
+  assign comp_mode = mode_i == LbModeComp;
 
   // Channel injection
   always_comb begin
@@ -56,14 +54,13 @@ module bgw_lb_decomp
   // Multiply by x, internal form
   assign lfsr_step = {lfsr_q[LfsrW-2:0], 1'b0} ^ (lfsr_q[LfsrW-1] ? LfsrPoly : '0) ^ inject;
 
+  // The sequencer's controls come only in LBIST mode, where nothing is injected
   always_comb begin
     lfsr_d = lfsr_q;
-    if (lbist_mode) begin
-      if (lfsr_load_i) begin
-        lfsr_d = seed_i;
-      end else if (lfsr_shift_i) begin
-        lfsr_d = lfsr_step;
-      end
+    if (lfsr_load_i) begin
+      lfsr_d = seed_i;
+    end else if (lfsr_shift_i) begin
+      lfsr_d = lfsr_step;
     end else if (comp_mode && tester_se_i) begin
       lfsr_d = tester_update_i ? '0 : lfsr_step;
     end
@@ -120,6 +117,10 @@ module bgw_lb_decomp
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  logic lbist_mode;
+
+  assign lbist_mode = mode_i == LbModeLbist;
+
   `BGW_ASSERT(a_load_shift_excl, !(lfsr_load_i && lfsr_shift_i), scan_clk_i, rst_ni)
   `BGW_ASSERT(a_ctl_lbist_only, (lfsr_load_i || lfsr_shift_i) |-> lbist_mode, scan_clk_i, rst_ni)
   `BGW_ASSERT(a_step_keeps_state, (lbist_mode && lfsr_shift_i && (lfsr_q != '0)) |=> (lfsr_q != '0),
