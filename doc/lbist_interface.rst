@@ -457,7 +457,10 @@ A run that ends with ``TIMEOUT`` or ``SLICE_RESET`` sets ``DONE``,
 ``IRQ_STATUS.DONE`` and ``IRQ_STATUS.ERROR``, and neither ``PASS`` nor
 ``FAIL``. A slice reset ends the run at the latest at the fourth core edge
 after ``slice_rst_ni`` falls, and ``scan_en_o`` and ``quiesce_req_o`` are low
-from that edge.
+from that edge. A slice reset that falls before the last unload edge ``E``
+ends the run with ``SLICE_RESET``, even when ``DONE`` is set at ``E+2``. One
+that falls after edge ``E`` leaves the run's own outcome, because the MISR is
+then complete.
 
 6.5 Modes
 ---------

@@ -354,6 +354,8 @@ module bgw_lb_regs
   logic                   lbist_done_q;
   logic                   lbist_pass_q;
   logic                   run_end;
+  logic                   run_compared;
+  logic                   late_slice_reset;
   logic                   run_error;
   logic     [NumIrqs-1:0] irq_set;
   logic     [NumIrqs-1:0] irq_clear;
@@ -366,7 +368,14 @@ module bgw_lb_regs
   assign mode_read  = boot_start ? LbModeLbist : mode_q;
   assign run_start  = start_accept || boot_start;
   assign run_end    = seq_status_i.done;
-  assign run_error  = (seq_status_i.err == LbErrTimeout) || (seq_status_i.err == LbErrSliceReset);
+
+  // A slice reset that fell in the cycles before the last unload edge reaches
+  // the core one edge after the sequencer's compare, so it replaces the
+  // compare's outcome here. The synchronizer is too slow for the sequencer.
+  assign run_compared     = seq_status_i.pass || seq_status_i.fail;
+  assign late_slice_reset = run_end && run_compared && slice_in_reset_i;
+  assign run_error        = (seq_status_i.err == LbErrTimeout)
+                         || (seq_status_i.err == LbErrSliceReset) || late_slice_reset;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -418,10 +427,12 @@ module bgw_lb_regs
         err_code_q <= LbErrNone;
       end else if (run_end) begin
         done_q    <= 1'b1;
-        pass_q    <= seq_status_i.pass;
-        fail_q    <= seq_status_i.fail;
+        pass_q    <= seq_status_i.pass && !late_slice_reset;
+        fail_q    <= seq_status_i.fail && !late_slice_reset;
         aborted_q <= seq_status_i.aborted;
-        if (seq_status_i.err != LbErrNone) begin
+        if (late_slice_reset) begin
+          err_code_q <= LbErrSliceReset;
+        end else if (seq_status_i.err != LbErrNone) begin
           err_code_q <= seq_status_i.err;
         end
       end else if (start_error) begin
@@ -430,7 +441,7 @@ module bgw_lb_regs
 
       if (run_end && boot_run_q) begin
         lbist_done_q <= 1'b1;
-        lbist_pass_q <= seq_status_i.pass;
+        lbist_pass_q <= seq_status_i.pass && !late_slice_reset;
       end
     end
   end
@@ -444,7 +455,7 @@ module bgw_lb_regs
   always_comb begin
     irq_set           = '0;
     irq_set[IrqDone]  = run_end;
-    irq_set[IrqFail]  = run_end && seq_status_i.fail;
+    irq_set[IrqFail]  = run_end && seq_status_i.fail && !late_slice_reset;
     irq_set[IrqError] = run_end && run_error;
   end
 
