@@ -394,7 +394,10 @@ async def slice_reset_at(env, edge, cycles=4):
 
 @lbist_test()
 async def slice_reset_each_phase(env):
-    """Slice reset in every phase: SLICE_RESET within four edges and the functional clock at once."""
+    """Slice reset in every phase: SLICE_RESET within four edges and the functional clock at once.
+
+    A reset that falls after the last unload edge leaves the run's own outcome.
+    """
     dut = env.dut
     bus = TimedApb(env)
     config = run_config(env, 0x511CE)
@@ -412,6 +415,7 @@ async def slice_reset_each_phase(env):
         else:
             fall = e0 + point
         label = f"slice reset in {name} at edge {fall}"
+        after_last = name == "compare"
         before_misr = None
         if fall > e0:
             model = env.model
@@ -423,7 +427,7 @@ async def slice_reset_each_phase(env):
         first = await bus.read("STATUS", edge=release + 4)
         assert first.edge == release + 4 and first.err == 0, (
             f"{label}: first read performed at {first.edge}")
-        expected = lm.STATUS_DONE | lm.STATUS_ERROR
+        expected = lm.STATUS_DONE | (lm.STATUS_PASS if after_last else lm.STATUS_ERROR)
         assert first.rdata == expected, f"{label}: STATUS 0x{first.rdata:x}, expected 0x{expected:x}"
         await env.cycles(6)
         records = await env.edge_log_stop()
@@ -435,15 +439,22 @@ async def slice_reset_each_phase(env):
             assert edges[edge].scan_en == 0 and edges[edge].quiesce_req == 0, (
                 f"{label}: scan_en_o or quiesce_req_o high at edge {edge}")
         rise = irq_rise(records, fall)
-        assert rise is not None and rise <= fall + 5, f"{label}: interrupt for edge {rise}"
+        if after_last:
+            assert rise is None, f"{label}: error interrupt at edge {rise} after a complete run"
+        else:
+            assert rise is not None and rise <= fall + 5, f"{label}: interrupt for edge {rise}"
 
         values = await read_all(env, ["ERROR", "IRQ_STATUS", "MODE", "CYCLES_LO",
                                       "PATTERNS_DONE", "MISR_LO", "MISR_HI"])
-        assert values["ERROR"] == lm.ERROR_SLICE_RESET and values["MODE"] == lm.MODE_LBIST
-        assert values["IRQ_STATUS"] == lm.IRQ_DONE | lm.IRQ_ERROR, (
-            f"{label}: IRQ_STATUS 0x{values['IRQ_STATUS']:x}")
+        error = lm.ERROR_NONE if after_last else lm.ERROR_SLICE_RESET
+        assert values["ERROR"] == error and values["MODE"] == lm.MODE_LBIST, (
+            f"{label}: ERROR {values['ERROR']}, MODE {values['MODE']}")
+        irq = lm.IRQ_DONE if after_last else lm.IRQ_DONE | lm.IRQ_ERROR
+        assert values["IRQ_STATUS"] == irq, f"{label}: IRQ_STATUS 0x{values['IRQ_STATUS']:x}"
         cycles = values["CYCLES_LO"]
-        if fall <= e0:
+        if after_last:
+            assert cycles == config.cycles(), f"{label}: CYCLES {cycles}"
+        elif fall <= e0:
             assert cycles == 0, f"{label}: CYCLES {cycles} before e0"
         else:
             assert fall - e0 <= cycles <= fall + 3 - e0, f"{label}: CYCLES {cycles}"
