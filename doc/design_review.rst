@@ -151,8 +151,10 @@ The cases of the second review are listed below.
 The logic test subsystem's plan was reviewed once before design work by a
 reviewer who had only the requirements and the plan. Its findings are LR-1 to
 LR-4. LR-5 was found during design, when the encoding rate of the planned
-decompressor was computed before the phase-shifter table was fixed, and has
-had no separate review. The covering tests are named by their make targets.
+decompressor was computed before the phase-shifter table was fixed. Its fix
+was then reviewed in the same way, from the requirements, the plan and the
+change, and that review found LR-6 to LR-8. The covering tests are named by
+their make targets.
 
 .. list-table::
    :header-rows: 1
@@ -209,6 +211,34 @@ had no separate review. The covering tests are named by their make targets.
      - High
      - Each chain takes the XOR of five LFSR bits. The same check then
        encoded 497 of 500 patterns at 32 and 30 of 30 at 1,024. The chain
-       input path becomes a five-input XOR, still one level more than the
+       input path becomes a five-input XOR, one XOR level more than the
        budget's three-input XOR within the core cycle.
+     - Pending
+   * - LR-6
+     - Care bits at 80% of the variables placed over chains of unequal
+       lengths crowd the last shift edges: with 64 chains of 32 cells and 192
+       of 16 at a shift length of 32, the cells nearest the scan input took
+       about 205 care bits against a rank of at most 184, and no pattern of
+       300 encoded. Lengths drawn from 1 to the shift length encoded none.
+     - High
+     - The specification states the decompressor's bound (care bits in the
+       first ``k`` cells at most ``8k + 56``) that pattern generation must
+       keep, and gives the 99% figure for chains of the pattern's length.
+     - Pending
+   * - LR-7
+     - At short shift lengths the budget's ``8N`` variables include 16 that
+       reach no cell (the clearing edge and the last edge): equal-length
+       patterns encoded in 29% at a length of 1, 80% at 8 and 97.8% at 16.
+     - Medium
+     - The specification gives the 99% figure from a length of 24 on.
+     - Pending
+   * - LR-8
+     - The table drawn with only a two-chain check had two three-chain ties
+       in LBIST mode, such as chain 46 at cell ``j`` always equal to the XOR
+       of chains 220 and 225 at cell ``j - 15``, so a cone that needs all
+       three cells at one could never be tested.
+     - Low
+     - The generator also refuses any chain whose shifted sequence is the
+       XOR of two others within 1,024 cycles, and draws chains 190 and 225
+       again.
      - Pending

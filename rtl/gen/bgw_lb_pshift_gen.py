@@ -6,17 +6,20 @@
 """Draws five LFSR taps for each scan chain and writes the table as a
 SystemVerilog package and as a reStructuredText table.
 
-A draw is kept only if the chain's bit sequence differs from the sequence of
-every chain already placed, shifted by any amount from 0 to MinSeparation
-cycles either way. The check runs the LFSR in its LBIST form (no injection)
-from a fixed nonzero state and compares windows of WINDOW bits, which is
-enough because two sequences of a degree-64 LFSR that agree on 64
-consecutive bits agree everywhere.
+Chain c sees the bit f_c . s at each cycle, where s is the LFSR state and f_c
+the mask of its taps, so its sequence shifted by d cycles is f_c A^d . s with
+A the LFSR's step. A draw is kept only if no chain's shifted mask, for shifts
+of 0 to MinSeparation cycles, equals another chain's mask (two chains that
+repeat each other) or the sum of two others (three chains whose cells are
+linearly tied, so that a cone reading all three sees one value combination
+less). Chains in such a relation are drawn again until none is left.
 """
 
 import argparse
 import random
 import sys
+
+import numpy as np
 
 # -----------------------------------------------------------------------------
 # Constants shared with rtl/bgw_lb_pkg.sv
@@ -26,77 +29,80 @@ LFSR_TAPS = (61, 34, 9, 0)
 NUM_CHAINS = 256
 TAPS_PER_CHAIN = 5
 MIN_SEPARATION = 1024
-WINDOW = 128
 DRAW_SEED = 0x1B157
-START_STATE = 0x0123_4567_89AB_CDEF
 
-MASK = (1 << LFSR_WIDTH) - 1
 POLY = sum(1 << t for t in LFSR_TAPS)
 
 
-def lfsr_step(state):
-    top = (state >> (LFSR_WIDTH - 1)) & 1
-    state = (state << 1) & MASK
-    return state ^ POLY if top else state
+def mask_of(taps):
+    return sum(1 << tap for tap in taps)
 
 
-def state_trace(cycles):
-    trace = []
-    state = START_STATE
-    for _ in range(cycles):
-        trace.append(state)
-        state = lfsr_step(state)
-    return trace
+def step_mask(mask):
+    """f A for the internal-form step s' = (s << 1) ^ (s[63] ? poly : 0)."""
+    feedback = bin(mask & POLY).count("1") & 1
+    return (mask >> 1) | (feedback << (LFSR_WIDTH - 1))
 
 
-def chain_sequence(trace, taps):
-    bits = 0
-    for cycle, state in enumerate(trace):
-        bit = 0
-        for tap in taps:
-            bit ^= (state >> tap) & 1
-        bits |= bit << cycle
-    return bits
+def shifted_masks(taps):
+    masks = np.empty(MIN_SEPARATION + 1, dtype=np.uint64)
+    mask = mask_of(taps)
+    for shift in range(MIN_SEPARATION + 1):
+        masks[shift] = mask
+        mask = step_mask(mask)
+    return masks
 
 
-def window(bits, start):
-    return (bits >> start) & ((1 << WINDOW) - 1)
+def relations(table):
+    """Chains that repeat another or are the sum of two others within the window."""
+    shifted = np.stack([shifted_masks(taps) for taps in table])
+    flat = shifted.reshape(-1)
+    order = np.argsort(flat)
+    ordered = flat[order]
+    found = []
+    for chain, taps in enumerate(table):
+        base = np.uint64(mask_of(taps))
+        # Two chains: the base mask at a later shift of another chain
+        hits = np.flatnonzero(flat == base)
+        for index in hits:
+            other, shift = divmod(int(index), MIN_SEPARATION + 1)
+            if (other, shift) != (chain, 0):
+                found.append((chain, other))
+        # Three chains: base ^ one shifted mask equals another shifted mask
+        sums = flat ^ base
+        where = np.searchsorted(ordered, sums)
+        where[where >= ordered.size] = 0
+        tied = np.flatnonzero(ordered[where] == sums)
+        for index in tied:
+            first = int(index) // (MIN_SEPARATION + 1)
+            second = int(order[where[index]]) // (MIN_SEPARATION + 1)
+            found.append((chain, first, second))
+    return found
+
+
+def draw_taps(rng):
+    return tuple(sorted(rng.sample(range(LFSR_WIDTH), TAPS_PER_CHAIN), reverse=True))
 
 
 def draw_table():
     rng = random.Random(DRAW_SEED)
-    trace = state_trace(2 * MIN_SEPARATION + WINDOW + 1)
-    seen = {}
-    table = []
-    rejected = 0
-    for chain in range(NUM_CHAINS):
-        while True:
-            taps = tuple(sorted(rng.sample(range(LFSR_WIDTH), TAPS_PER_CHAIN), reverse=True))
-            sequence = chain_sequence(trace, taps)
-            # window at the middle of the trace against every shift of the
-            # chains placed so far
-            reference = window(sequence, MIN_SEPARATION)
-            if reference in seen:
-                rejected += 1
-                continue
-            for shift in range(2 * MIN_SEPARATION + 1):
-                seen[window(sequence, shift)] = chain
-            table.append(taps)
-            break
-    return table, rejected
+    table = [draw_taps(rng) for _ in range(NUM_CHAINS)]
+    redrawn = 0
+    while True:
+        tied = relations(table)
+        if not tied:
+            return table, redrawn
+        for chain in sorted({max(group) for group in tied}):
+            table[chain] = draw_taps(rng)
+            redrawn += 1
 
 
 def check_table(table):
-    trace = state_trace(2 * MIN_SEPARATION + WINDOW + 1)
-    windows = {}
-    for chain, taps in enumerate(table):
-        sequence = chain_sequence(trace, taps)
-        for shift in range(2 * MIN_SEPARATION + 1):
-            key = window(sequence, shift)
-            other = windows.get(key)
-            if other is not None and other != chain:
-                return f"chains {other} and {chain} repeat within {MIN_SEPARATION} cycles"
-            windows[key] = chain
+    if len(set(table)) != len(table):
+        return "two chains have the same taps"
+    tied = relations(table)
+    if tied:
+        return f"chains {tied[0]} are tied within {MIN_SEPARATION} cycles"
     return None
 
 
@@ -147,14 +153,14 @@ def main():
     parser.add_argument("--rst", required=True, help="table to write")
     args = parser.parse_args()
 
-    table, rejected = draw_table()
+    table, redrawn = draw_table()
     problem = check_table(table)
     if problem:
         sys.exit(f"phase shifter check failed: {problem}")
     write_sv(table, args.sv)
     write_rst(table, args.rst)
-    print(f"{NUM_CHAINS} chains, {rejected} draws rejected, "
-          f"no repeat within {MIN_SEPARATION} cycles")
+    print(f"{NUM_CHAINS} chains, {redrawn} chains drawn again, no chain repeats "
+          f"another or is the sum of two others within {MIN_SEPARATION} cycles")
 
 
 if __name__ == "__main__":
