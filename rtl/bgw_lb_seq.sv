@@ -70,31 +70,28 @@ module bgw_lb_seq
   // The register file holds cfg_i from the edge before start_i and refuses
   // writes while a run is active, so these copies are always one cycle
   // behind it and exact when a run uses them.
-  steps_t                timeout_steps_q;
-  steps_t                shift_steps_q;
-  steps_t                settle_steps_q;
-  steps_t                capture_steps_q;
-  logic   [ DivRemW-1:0] divider_left_q;
-  logic                  divider_one_q;
-  logic   [PatternW-1:0] patterns_minus_one_q;
+  steps_t               timeout_steps_q;
+  steps_t               shift_steps_q;
+  steps_t               settle_steps_q;
+  steps_t               capture_steps_q;
+  logic   [DivRemW-1:0] divider_left_q;
+  logic                 divider_one_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      timeout_steps_q      <= '0;
-      shift_steps_q        <= '0;
-      settle_steps_q       <= '0;
-      capture_steps_q      <= '0;
-      divider_left_q       <= '0;
-      divider_one_q        <= 1'b0;
-      patterns_minus_one_q <= '0;
+      timeout_steps_q <= '0;
+      shift_steps_q   <= '0;
+      settle_steps_q  <= '0;
+      capture_steps_q <= '0;
+      divider_left_q  <= '0;
+      divider_one_q   <= 1'b0;
     end else begin
-      timeout_steps_q      <= steps_of(StepW'(cfg_i.timeout));
-      shift_steps_q        <= steps_of(StepW'(cfg_i.shift_len));
-      settle_steps_q       <= steps_of(StepW'(cfg_i.settle));
-      capture_steps_q      <= steps_of(StepW'(cfg_i.capture));
-      divider_left_q       <= DivRemW'(cfg_i.divider - DividerW'(1));
-      divider_one_q        <= cfg_i.divider == DividerW'(1);
-      patterns_minus_one_q <= cfg_i.patterns - PatternW'(1);
+      timeout_steps_q <= steps_of(StepW'(cfg_i.timeout));
+      shift_steps_q   <= steps_of(StepW'(cfg_i.shift_len));
+      settle_steps_q  <= steps_of(StepW'(cfg_i.settle));
+      capture_steps_q <= steps_of(StepW'(cfg_i.capture));
+      divider_left_q  <= DivRemW'(cfg_i.divider - DividerW'(1));
+      divider_one_q   <= cfg_i.divider == DividerW'(1);
     end
   end
 
@@ -144,6 +141,7 @@ module bgw_lb_seq
   logic                          count_d;
   logic         [  PatternW-1:0] patterns_done_q;
   logic         [  PatternW-1:0] patterns_done_d;
+  logic         [  PatternW-1:0] patterns_next_q;
   logic         [ CycleLowW-1:0] cycle_low_q;
   logic         [ CycleLowW-1:0] cycle_low_d;
   logic                          cycle_low_full_q;
@@ -355,7 +353,7 @@ module bgw_lb_seq
     end
 
     if (busy_q && (phase_q == LbPhaseUnload) && phase_end) begin
-      patterns_done_d = patterns_done_q + PatternW'(1);
+      patterns_done_d = patterns_next_q;
     end
 
     if (take_now) begin
@@ -397,6 +395,7 @@ module bgw_lb_seq
       err_q            <= LbErrNone;
       count_q          <= 1'b0;
       patterns_done_q  <= '0;
+      patterns_next_q  <= '0;
       cycle_low_q      <= '0;
       cycle_low_full_q <= 1'b0;
       cycle_high_q     <= '0;
@@ -422,8 +421,10 @@ module bgw_lb_seq
       cycle_low_full_q <= cycle_low_full_d;
       cycle_high_q     <= cycle_high_d;
 
-      // Used at the end of an unload, at least six edges after the count moves
-      pattern_last_q   <= patterns_done_q == patterns_minus_one_q;
+      // The increment and the last-pattern compare run two edges behind the
+      // count, which moves at most once in six edges (S, D, K of one, G of two)
+      patterns_next_q  <= patterns_done_q + PatternW'(1);
+      pattern_last_q   <= patterns_next_q == cfg_i.patterns;
     end
   end
 
