@@ -79,13 +79,13 @@ UNITS = {
     "tap": ("bgw_tap", "tap_tb", ""),
 }
 
-# Units of the logic test subsystem, with the top-level suite of each
+# Units of the logic test subsystem, with the suite of each
 LBIST_UNITS = {
-    "lb_regs": ("bgw_lb_regs", "lbist_run_main", ""),
-    "lb_seq": ("bgw_lb_seq", "lbist_run_main", ""),
-    "lb_occ": ("bgw_lb_occ", "lbist_run_main", ""),
-    "lb_decomp": ("bgw_lb_decomp", "lbist_run_main", ""),
-    "lb_compact": ("bgw_lb_compact", "lbist_run_main", ""),
+    "lb_regs": ("bgw_lb_regs", "lb_regs_unit", ""),
+    "lb_seq": ("bgw_lb_seq", "lb_seq_unit", ""),
+    "lb_occ": ("bgw_lb_occ", "lb_occ_unit", ""),
+    "lb_decomp": ("bgw_lb_decomp", "lb_scan_unit", ""),
+    "lb_compact": ("bgw_lb_compact", "lb_scan_unit", ""),
 }
 
 
