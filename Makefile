@@ -111,15 +111,17 @@ elab:
 # -----------------------------------------------------------------------------
 # Mutants of the units whose own tests pass
 # -----------------------------------------------------------------------------
-MUTANT_UNITS ?= march collar collect analyze regs repair tap
-MUTANT_JOBS  ?= $(JOBS)
+MUTANT_UNITS       ?= march collar collect analyze regs repair tap
+MUTANT_UNITS_LBIST ?= lb_regs lb_seq lb_occ lb_decomp lb_compact
+MUTANT_JOBS        ?= $(JOBS)
 
+# Both tables run, and either failing fails the target
 mutants:
-	@if [ -n "$(strip $(MUTANT_UNITS))" ]; then \
-	  $(PYTHON) dv/mutants/mutants.py run --jobs $(MUTANT_JOBS) --units $(MUTANT_UNITS); \
-	else \
-	  echo "mutants: no unit enabled yet"; \
-	fi
+	@status=0; \
+	$(PYTHON) dv/mutants/mutants.py run --jobs $(MUTANT_JOBS) --units $(MUTANT_UNITS) || status=1; \
+	$(PYTHON) dv/mutants/mutants.py --table lbist run --jobs $(MUTANT_JOBS) \
+	  --units $(MUTANT_UNITS_LBIST) || status=1; \
+	exit $$status
 
 # -----------------------------------------------------------------------------
 # Gate level: the synthesized controller on the slice, the data collar alone
@@ -178,6 +180,22 @@ prove-m26:
 	cp -r rtl $(BUILD)/m26/gold
 	$(PYTHON) dv/mutants/mutants.py apply M26 $(BUILD)/m26/gate
 	cd $(BUILD)/m26 && TMPDIR=/tmp eqy -f -j 2 $(CURDIR)/dv/mutants/m26.eqy
+
+# -----------------------------------------------------------------------------
+# Equivalence proofs of the logic test subsystem's surviving mutants
+# -----------------------------------------------------------------------------
+LBIST_MUTANT_PROOFS := M19 M22 M23
+
+.PHONY: prove-lbist-mutants $(addprefix prove-lbist-,$(LBIST_MUTANT_PROOFS))
+
+prove-lbist-mutants: $(addprefix prove-lbist-,$(LBIST_MUTANT_PROOFS))
+
+$(addprefix prove-lbist-,$(LBIST_MUTANT_PROOFS)): prove-lbist-%:
+	rm -rf $(BUILD)/lbist_$*
+	mkdir -p $(BUILD)/lbist_$*
+	cp -r rtl $(BUILD)/lbist_$*/gold
+	$(PYTHON) dv/mutants/mutants.py --table lbist apply $* $(BUILD)/lbist_$*/gate
+	cd $(BUILD)/lbist_$* && TMPDIR=/tmp eqy -f -j 2 $(CURDIR)/dv/mutants/lbist_$*.eqy
 
 clean:
 	rm -rf $(BUILD)
