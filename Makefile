@@ -115,13 +115,17 @@ MUTANT_UNITS       ?= march collar collect analyze regs repair tap
 MUTANT_UNITS_LBIST ?= lb_regs lb_seq lb_occ lb_decomp lb_compact
 MUTANT_JOBS        ?= $(JOBS)
 
-# Both tables run, and either failing fails the target
-mutants:
-	@status=0; \
-	$(PYTHON) dv/mutants/mutants.py run --jobs $(MUTANT_JOBS) --units $(MUTANT_UNITS) || status=1; \
+.PHONY: mutants-bisr mutants-lbist
+
+# The two tables run side by side, and either failing fails the target
+mutants: mutants-bisr mutants-lbist
+
+mutants-bisr:
+	$(PYTHON) dv/mutants/mutants.py run --jobs $(MUTANT_JOBS) --units $(MUTANT_UNITS)
+
+mutants-lbist:
 	$(PYTHON) dv/mutants/mutants.py --table lbist run --jobs $(MUTANT_JOBS) \
-	  --units $(MUTANT_UNITS_LBIST) || status=1; \
-	exit $$status
+	  --units $(MUTANT_UNITS_LBIST)
 
 # -----------------------------------------------------------------------------
 # Gate level: the synthesized controller on the slice, the data collar alone
