@@ -268,7 +268,7 @@ def apply(args):
 
 def run_one(row):
     """Apply one row to a copy of rtl/ and run its test; returns (verdict, text)."""
-    work = ROOT / "build" / "mutants" / row["id"]
+    work = ROOT / "build" / "mutants" / TABLE.stem / row["id"]
     if work.exists():
         shutil.rmtree(work)
     if not copy_mutant(row, work / "rtl"):
