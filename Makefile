@@ -31,8 +31,8 @@ all: lint test elab
 # Everything continuous integration runs. The long targets run side by side,
 # each with fewer jobs of its own, so that the tail of one fills the cores
 # that another leaves idle.
-ci: lint elab model-check encode-rate
-	$(MAKE) --no-print-directory -j4 test mutants formal coverage \
+ci: lint elab
+	$(MAKE) --no-print-directory -j4 test mutants formal coverage model-check encode-rate \
 	  MUTANT_JOBS=4 COV_JOBS=3 FORMAL_JOBS=3
 
 # -----------------------------------------------------------------------------
@@ -97,8 +97,11 @@ test:
 # -----------------------------------------------------------------------------
 .PHONY: model-check
 
+# The committed phase-shifter table must be the generator's, with its checks
 model-check:
 	$(PYTHON) dv/model/lbist_model.py check
+	$(PYTHON) rtl/gen/bgw_lb_pshift_gen.py --check --sv rtl/bgw_lb_pshift_pkg.sv \
+	  --rst doc/lbist/phase_shifter.rst
 
 # -----------------------------------------------------------------------------
 # Elaboration by the synthesis reader

@@ -16,8 +16,11 @@ less). Chains in such a relation are drawn again until none is left.
 """
 
 import argparse
+import filecmp
+import os
 import random
 import sys
+import tempfile
 
 import numpy as np
 
@@ -151,12 +154,25 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--sv", required=True, help="package to write")
     parser.add_argument("--rst", required=True, help="table to write")
+    parser.add_argument("--check", action="store_true",
+                        help="compare with the files instead of writing them")
     args = parser.parse_args()
 
     table, redrawn = draw_table()
     problem = check_table(table)
     if problem:
         sys.exit(f"phase shifter check failed: {problem}")
+    if args.check:
+        with tempfile.TemporaryDirectory() as folder:
+            fresh_sv = os.path.join(folder, "pkg.sv")
+            fresh_rst = os.path.join(folder, "table.rst")
+            write_sv(table, fresh_sv)
+            write_rst(table, fresh_rst)
+            for fresh, committed in ((fresh_sv, args.sv), (fresh_rst, args.rst)):
+                if not filecmp.cmp(fresh, committed, shallow=False):
+                    sys.exit(f"{committed} differs from the generator's output")
+        print(f"{args.sv} and {args.rst} match the generator")
+        return
     write_sv(table, args.sv)
     write_rst(table, args.rst)
     print(f"{NUM_CHAINS} chains, {redrawn} chains drawn again, no chain repeats "
