@@ -33,5 +33,12 @@ export CORE_UTILIZATION    = 35
 export CORE_ASPECT_RATIO   = 2
 endif
 
+# The logic test subsystem has its own clocks and constraints. The platform's
+# barred list keeps its gating cells out of every repair, so the two clock
+# gates of the netlist are the only ones.
+ifeq ($(BGW_UNIT),bgw_lbist_top)
+export SDC_FILE            = $(BGW_PNR_DIR)/bgw_lbist.sdc
+endif
+
 # Per-corner timing and routing figures for the result table
 export POST_FINAL_REPORT_TCL = $(BGW_PNR_DIR)/final.tcl
