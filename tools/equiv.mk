@@ -34,6 +34,23 @@ bgw_top_boxed_eq   := bgw_top     syn/bgw_top.sdc    rtl/bgw.f        clk_i,tck_
 # black boxes, which their own proofs cover
 bgw_top_boxed_boxes := bgw_collect bgw_analyze
 
+# The logic test subsystem is proved as the routed netlist of make pnr-lbist.
+# Both sides read the clock gate wrapper as its binding to the gating cell, as
+# synthesis does, because the checker found no partner for the wrapper's latch
+# model in the cell. The wrapper's model is therefore not compared with the
+# cell, whose function the checker takes from Liberty.
+EQ_LAYOUT_UNITS := bgw_lbist_top
+
+bgw_lbist_top_eq       := bgw_lbist_top syn/bgw_lbist.sdc $(EQ_DIR)/bgw_lbist_top/bgw_lbist_eq.f \
+                          clk_i,tck_i,test_clk_i
+bgw_lbist_top_ref_libs := $(filter %_SEQ_RVT_SS_nldm_220123.lib,$(SYNTH_LIBS))
+
+define eq_prepare_bgw_lbist_top
+	@mkdir -p $(EQ_DIR)/bgw_lbist_top
+	@sed -e '/^bgw_clk_gate\.sv$$/d' -e 's|^|$(CURDIR)/rtl/|' rtl/bgw_lbist.f > $(EQ_DIR)/bgw_lbist_top/bgw_lbist_eq.f
+	@echo "$(CURDIR)/syn/bgw_clk_gate_asap7.sv" >> $(EQ_DIR)/bgw_lbist_top/bgw_lbist_eq.f
+endef
+
 eq_top    = $(word 1,$($(1)_eq))
 eq_sdc    = $(word 2,$($(1)_eq))
 eq_list   = $(word 3,$($(1)_eq))
@@ -63,7 +80,7 @@ endef
 # $(call eq_ref,name)
 define eq_ref
 	@mkdir -p $(EQ_DIR)/$(1)/in
-	gatesyn ref --top $(call eq_top,$(1)) --lib $(lastword $(SYNTH_LIBS)) \
+	gatesyn ref --top $(call eq_top,$(1)) $(addprefix --lib ,$($(1)_ref_libs)) --lib $(lastword $(SYNTH_LIBS)) \
 	  $(addprefix --blackbox ,$($(1)_boxes)) \
 	  -I rtl -D BGW_RAM_MACRO=1 $(addprefix -G,$(call eq_params,$(1))) -F $(call eq_list,$(1)) \
 	  -o $(EQ_DIR)/$(1)/in/ref.v --findings $(EQ_DIR)/$(1)/ref.findings \
@@ -90,7 +107,7 @@ endef
 # -----------------------------------------------------------------------------
 # Targets
 # -----------------------------------------------------------------------------
-.PHONY: equiv $(addprefix equiv-,$(EQ_UNITS)) equiv-routed
+.PHONY: equiv $(addprefix equiv-,$(EQ_UNITS) $(EQ_LAYOUT_UNITS)) equiv-routed
 
 # Synthesized netlists, one unit at a time
 equiv:
@@ -102,7 +119,8 @@ equiv:
 	@cat $(EQ_DIR)/summary
 	@! grep -vE " 0$$" $(EQ_DIR)/summary > /dev/null
 
-$(addprefix equiv-,$(EQ_UNITS)): equiv-%:
+$(addprefix equiv-,$(EQ_UNITS) $(EQ_LAYOUT_UNITS)): equiv-%:
+	$(call eq_prepare_$*)
 	$(call eq_synth,$*)
 	$(call eq_ref,$*)
 	$(call eq_prove,$*,$*,netlist.v,'in/stages')
