@@ -174,7 +174,7 @@ their make targets.
        clock until the acknowledge, the hand-over is part of ``T0``, a start
        with the slice already taken skips the handshake, and the tester modes
        can be written only through the TAP.
-     - Pending
+     - ``make test-lbist_run_quiesce``: ``busy_slice_keeps_clock``; ``make test-lbist_run_edges``: ``second_run_skips_handshake``; ``make test-lbist_run_boot``: ``boot_run_twice``; ``make test-lbist_ctl_errors``: ``apb_tester_mode_refused``; ``make test-lbist_tester_modes``: ``apb_write_of_tester_mode_refused``
    * - LR-2
      - A core reset alone released a slice full of pseudo-random scan state
        with its clamps off, and could flip the clock multiplexer 0.1 ns after
@@ -184,7 +184,7 @@ their make targets.
        reset only by ``slice_rst_ni``. A core reset turns the gates off
        through their latches and leaves a taken slice held with its clock
        stopped.
-     - Pending
+     - ``make test-lbist_ctl_core_reset``: ``core_reset_each_phase``; ``make test-lbist_tester_resets``: ``core_reset_in_mid_shift``; the clock monitor of ``tb_lbist`` in every test; ``make test-lb_occ_unit``
    * - LR-3
      - The boot run started with the mask words at zero and configuration
        writes refused, so a chain that captures X made the boot signature
@@ -192,7 +192,7 @@ their make targets.
      - Medium
      - Every configuration register's reset value is a parameter of
        ``bgw_lbist_top``, the mask words included.
-     - Pending
+     - ``make test-lbist_run_boot``: ``boot_run_twice`` (three boots, different X values on masked X chains)
    * - LR-4
      - A run length counted from the start included the slice's quiesce
        latency, so no constant ``T0`` fitted two runs that were acknowledged
@@ -201,7 +201,7 @@ their make targets.
      - The run length and ``CYCLES`` count from the edge at which the
        acknowledge is seen, or at which the command is taken when the
        handshake is skipped.
-     - Pending
+     - ``make test-lbist_run_quiesce``: ``quiesce_latency_cycles`` (latencies 3 and 200, dividers 1 and 4, two shift lengths)
    * - LR-5
      - With three phase-shifter taps per chain, patterns whose care bits are
        80% of the injected variables encoded in 23 of 100 trials at a shift
@@ -213,7 +213,7 @@ their make targets.
        encoded 497 of 500 patterns at 32 and 30 of 30 at 1,024. The chain
        input path becomes a five-input XOR, one XOR level more than the
        budget's three-input XOR within the core cycle.
-     - Pending
+     - ``make encode-rate``: 499 of 500 at a length of 32 and 50 of 50 at 1,024
    * - LR-6
      - Care bits at 80% of the variables placed over chains of unequal
        lengths crowd the last shift edges: with 64 chains of 32 cells and 192
@@ -224,14 +224,14 @@ their make targets.
      - The specification states the decompressor's bound (care bits in the
        first ``k`` cells at most ``8k + 56``) that pattern generation must
        keep, and gives the 99% figure for chains of the pattern's length.
-     - Pending
+     - ``make test-lbist_tester_modes``: ``compressed_encoded_patterns`` on the slice model's unequal chains at 60% of the variables. The bound itself is not measured in CI
    * - LR-7
      - At short shift lengths the budget's ``8N`` variables include 16 that
        reach no cell (the clearing edge and the last edge): equal-length
        patterns encoded in 29% at a length of 1, 80% at 8 and 97.8% at 16.
      - Medium
      - The specification gives the 99% figure from a length of 24 on.
-     - Pending
+     - None in CI. ``make encode-rate`` measures lengths of 32 and 1,024 only
    * - LR-8
      - The table drawn with only a two-chain check had two three-chain ties
        in LBIST mode, such as chain 46 at cell ``j`` always equal to the XOR
@@ -241,4 +241,4 @@ their make targets.
      - The generator also refuses any chain whose shifted sequence is the
        XOR of two others within 1,024 cycles, and draws chains 190 and 225
        again.
-     - Pending
+     - ``make model-check``: the generator's checks rerun on the committed table
