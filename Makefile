@@ -28,12 +28,14 @@ SLANG_LINT     := slang -Irtl --error-limit=50
 
 all: lint test elab
 
-# Everything continuous integration runs. The long targets run side by side,
-# each with fewer jobs of its own, so that the tail of one fills the cores
-# that another leaves idle.
-ci: lint elab
-	$(MAKE) --no-print-directory -j4 test mutants formal coverage model-check encode-rate \
-	  MUTANT_JOBS=4 COV_JOBS=3 FORMAL_JOBS=3
+# Everything continuous integration runs, side by side. The long targets each
+# keep a job count of their own, so that the tail of one fills the cores that
+# another leaves idle. The nine recipes (mutants has two) start at once, and
+# -k lets every one run to its end, so a lint or elaboration error is reported
+# with the rest and still fails ci.
+ci:
+	$(MAKE) --no-print-directory -k -j9 test mutants coverage formal \
+	  lint model-check encode-rate elab MUTANT_JOBS=4 COV_JOBS=3 FORMAL_JOBS=3
 
 # -----------------------------------------------------------------------------
 # Lint of each shipped file list
