@@ -224,7 +224,13 @@ module bgw_lb_occ
         OccRelease: begin
           sel_core_d = count_q == CoreStrobe;
           if (count_q == '0) begin
-            state_d = OccIdle;
+            if (tester_mode) begin
+              enter   = 1'b1;
+              state_d = OccEnter;
+              count_d = EnterWait;
+            end else begin
+              state_d = OccIdle;
+            end
           end
         end
 
