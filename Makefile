@@ -19,6 +19,7 @@ include tools/equiv.mk
 include tools/gate.mk
 include tools/pnr.mk
 include formal/formal.mk
+include formal/lbist_formal.mk
 include dv/coverage/coverage.mk
 
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/bgw_lint.vlt
@@ -93,6 +94,9 @@ test:
 	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-,$(SUITES))
 	@echo "summary of $(words $(SUITES)) suites:"
 	@$(PYTHON) dv/check_results.py $(foreach s,$(SUITES),$(BUILD)/$(s)/results.xml)
+
+# The logic test subsystem's proofs are part of make formal
+formal: formal-lbist
 
 # -----------------------------------------------------------------------------
 # Self-checks of the logic test subsystem's reference model
