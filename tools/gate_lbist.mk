@@ -1,0 +1,43 @@
+# =============================================================================
+# tools/gate_lbist.mk
+# Gate-level runs of the logic test subsystem
+# =============================================================================
+
+GATE_LBIST_NETLIST ?= $(BUILD)/synth/bgw_lbist_top.v
+GATE_LBIST_TESTS   ?= \.(good_slice_seeds|edge_schedule_handshake)$$
+
+# The netlist's module is renamed in the run folder, and dv/tb/tb_lbist_gate.sv
+# takes the RTL top's name around it, so the logic test harness runs unchanged
+GATE_LBIST_RENAMED  = $(1)/bgw_lbist_top_netlist.v
+GATE_LBIST_SOURCES  = $(RTL_DIR)/bgw_lb_pkg.sv $(CURDIR)/dv/tb/tb_lbist_gate.sv \
+  $(abspath $(call GATE_LBIST_RENAMED,$(1))) \
+  $(CURDIR)/dv/tb/bgw_lb_slice_model.sv $(CURDIR)/dv/tb/bgw_lb_clock_monitor.sv \
+  $(CURDIR)/dv/tb/tb_lbist.sv -GMaxLen=32
+
+# $(call gate_lbist_netlist,build dir)
+define gate_lbist_netlist
+	@test -f $(GATE_LBIST_NETLIST) || (echo "no $(GATE_LBIST_NETLIST), run make synth-lbist"; exit 1)
+	@mkdir -p $(1)
+	@sed 's/^module bgw_lbist_top(/module bgw_lbist_top_netlist(/' $(GATE_LBIST_NETLIST) \
+	  > $(call GATE_LBIST_RENAMED,$(1))
+	@grep -q '^module bgw_lbist_top_netlist(' $(call GATE_LBIST_RENAMED,$(1)) \
+	  || (echo "netlist top not renamed"; exit 1)
+endef
+
+.PHONY: gate-lbist gate-lbist-reset gate-lbist-run
+
+gate-lbist: gate-lbist-reset gate-lbist-run
+
+# Four-state from X, every control output known in reset and for 200 cycles
+gate-lbist-reset:
+	$(call gate_lbist_netlist,$(BUILD)/gate_lbist_reset)
+	$(call sim_gate,$(BUILD)/gate_lbist_reset,tb_lbist,test_lbist_gate, \
+	  $(call GATE_LBIST_SOURCES,$(BUILD)/gate_lbist_reset),$(SEED),)
+	@$(PYTHON) dv/check_results.py $(BUILD)/gate_lbist_reset/results.xml
+
+# LBIST runs against the reference model, as on the RTL
+gate-lbist-run:
+	$(call gate_lbist_netlist,$(BUILD)/gate_lbist_run)
+	$(call sim_gate,$(BUILD)/gate_lbist_run,tb_lbist,test_lbist_run, \
+	  $(call GATE_LBIST_SOURCES,$(BUILD)/gate_lbist_run),$(SEED),$(GATE_LBIST_TESTS))
+	@$(PYTHON) dv/check_results.py $(BUILD)/gate_lbist_run/results.xml
