@@ -29,21 +29,10 @@ FUNC_TRAFFIC ?= 0
 TRAFFIC      := +func_traffic=1 +func_seed=$(SEED)
 SLICE        := $(SLICE_TB) +func_traffic=$(FUNC_TRAFFIC) +func_seed=$(SEED)
 
-# Repair delivery on the slice, split to keep each run short
-$(eval $(call suite,repair_boot_tb,tb_slice,test_top_repair,$(SLICE) -GDepth=1 +repair_part=boot))
-$(eval $(call suite,repair_fuse_tb,tb_slice,test_top_repair,$(SLICE) -GDepth=1 +repair_part=fuse))
-$(eval $(call suite,repair_tb,tb_slice,test_top_repair,$(SLICE) -GDepth=1 +repair_part=main))
-$(eval $(call suite,repair_load_tb,tb_slice,test_top_repair,$(SLICE) -GDepth=1 +repair_part=load))
-$(eval $(call suite,repair_err_tb,tb_slice,test_top_repair,$(SLICE) -GDepth=1 +repair_part=error))
-
 # Test path at collar depths 1 and 3, the boot test on its own
 $(eval $(call suite,slice_boot,tb_slice,test_top_path,$(SLICE) -GDepth=1,boot_program_write_refused))
-$(eval $(call suite,slice_d1,tb_slice,test_top_path,$(SLICE) -GDepth=1,^(?!.*boot_program_write_refused)))
 $(eval $(call suite,slice_d3,tb_slice,test_top_path,$(SLICE) -GDepth=3))
-
-# The TAP on the slice
-$(eval $(call suite,tap_tb,tb_slice,test_top_tap,$(SLICE) -GDepth=1 +tap_part=main))
-$(eval $(call suite,tap_reset_tb,tb_slice,test_top_tap,$(SLICE) -GDepth=1 +tap_part=reset))
+$(eval $(call suite,slice_d1,tb_slice,test_top_path,$(SLICE) -GDepth=1,^(?!.*boot_program_write_refused)))
 
 # Sessions under functional traffic at collar depths 1 and 3, two tests a
 # suite so that no suite holds up the parallel run
@@ -54,17 +43,33 @@ $(eval $(call suite,func_d1_repair,tb_slice,test_top_func,$(SLICE_TB) -GDepth=1 
 $(eval $(call suite,func_d3,tb_slice,test_top_func,$(SLICE_TB) -GDepth=3 $(TRAFFIC),$(FUNC_SESSIONS)))
 $(eval $(call suite,func_d3_repair,tb_slice,test_top_func,$(SLICE_TB) -GDepth=3 $(TRAFFIC),$(FUNC_REPAIRS)))
 
+# Random abort placements at collar depths 1 and 3
+$(eval $(call suite,abort_d1,tb_slice,test_top_abort,$(SLICE) -GDepth=1))
+$(eval $(call suite,abort_d3,tb_slice,test_top_abort,$(SLICE) -GDepth=3))
+
+# Repair delivery on the slice, split to keep each run short
+$(eval $(call suite,repair_err_tb,tb_slice,test_top_repair,$(SLICE) -GDepth=1 +repair_part=error))
+$(eval $(call suite,repair_load_tb,tb_slice,test_top_repair,$(SLICE) -GDepth=1 +repair_part=load))
+$(eval $(call suite,repair_tb,tb_slice,test_top_repair,$(SLICE) -GDepth=1 +repair_part=main))
+$(eval $(call suite,repair_fuse_tb,tb_slice,test_top_repair,$(SLICE) -GDepth=1 +repair_part=fuse))
+$(eval $(call suite,repair_boot_tb,tb_slice,test_top_repair,$(SLICE) -GDepth=1 +repair_part=boot))
+
 # Collection and analysis on the slice
+$(eval $(call suite,collect_top,tb_slice,test_top_collect,$(SLICE) -GDepth=3))
 $(eval $(call suite,corner_d1,tb_slice,test_top_corner,$(SLICE) -GDepth=1))
 $(eval $(call suite,corner_d3,tb_slice,test_top_corner,$(SLICE) -GDepth=3))
-$(eval $(call suite,collect_top,tb_slice,test_top_collect,$(SLICE) -GDepth=3))
 
-# The analyzer's own testbench: 2,000 random maps against the exhaustive solver
-$(eval $(call suite,analyze,tb_analyze,test_analyze,$(CURDIR)/dv/tb/tb_analyze.sv))
+# Abort at a session boundary and core reset in fuse programming
+$(eval $(call suite,review_d3,tb_slice,test_top_review,$(SLICE) -GDepth=3))
 
-# Unit tests
-$(eval $(call suite,regs_unit,tb_regs_unit,unit.test_regs_unit,$(CURDIR)/dv/tb/tb_regs_unit.sv))
+# The TAP on the slice
+$(eval $(call suite,tap_tb,tb_slice,test_top_tap,$(SLICE) -GDepth=1 +tap_part=main))
+$(eval $(call suite,tap_reset_tb,tb_slice,test_top_tap,$(SLICE) -GDepth=1 +tap_part=reset))
+
+# Unit tests, the analyzer's own testbench of 2,000 random maps among them
 $(eval $(call suite,repair_unit,tb_repair_unit,unit.test_repair_unit,$(CURDIR)/dv/tb/bgw_fuse_model.sv $(CURDIR)/dv/tb/tb_repair_unit.sv))
+$(eval $(call suite,regs_unit,tb_regs_unit,unit.test_regs_unit,$(CURDIR)/dv/tb/tb_regs_unit.sv))
+$(eval $(call suite,analyze,tb_analyze,test_analyze,$(CURDIR)/dv/tb/tb_analyze.sv))
 $(eval $(call suite,march_unit,tb_march_unit,unit.test_march_unit,$(CURDIR)/dv/tb/tb_march_unit.sv))
 $(eval $(call suite,collar_unit_data,tb_collar_unit,unit.test_collar_unit,$(RTL_DIR)/bgw_collar.sv $(CURDIR)/dv/tb/tb_collar_unit.sv -GGroup=3))
 $(eval $(call suite,collar_unit_tag,tb_collar_unit,unit.test_collar_unit,$(RTL_DIR)/bgw_collar.sv $(CURDIR)/dv/tb/tb_collar_unit.sv -GGroup=16 -GWords=2048 -GBits=72 -GDepth=3 -GReadLat=2 -GReadLatMax=2))
@@ -76,16 +81,9 @@ $(eval $(call suite,collect,tb_collect,unit.test_collect_smoke,$(CURDIR)/dv/tb/t
 $(eval $(call suite,collect_small,tb_collect,unit.test_collect_smoke,$(CURDIR)/dv/tb/tb_collect.sv -GRs=2 -GCs=2))
 
 # Proof properties as concurrent assertions under random stimulus
-$(eval $(call suite,formal_march,bgw_march_order_check,unit.test_formal_props,$(CURDIR)/formal/bgw_march_order_check.sv))
 $(eval $(call suite,formal_signature,bgw_signature_check,unit.test_formal_props,$(CURDIR)/formal/bgw_collect_check.sv $(CURDIR)/formal/bgw_analyze_check.sv $(CURDIR)/formal/bgw_signature_check.sv))
+$(eval $(call suite,formal_march,bgw_march_order_check,unit.test_formal_props,$(CURDIR)/formal/bgw_march_order_check.sv))
 $(eval $(call suite,formal_collect,bgw_collect_check,unit.test_formal_props,$(CURDIR)/formal/bgw_collect_check.sv))
-
-# Abort at a session boundary and core reset in fuse programming
-$(eval $(call suite,review_d3,tb_slice,test_top_review,$(SLICE) -GDepth=3))
 
 # Core side of the TAP crossing on its own
 $(eval $(call suite,tap_core_unit,bgw_tap_core,unit.test_tap_core_unit,))
-
-# Random abort placements at collar depths 1 and 3
-$(eval $(call suite,abort_d1,tb_slice,test_top_abort,$(SLICE) -GDepth=1))
-$(eval $(call suite,abort_d3,tb_slice,test_top_abort,$(SLICE) -GDepth=3))
