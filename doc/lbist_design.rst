@@ -58,8 +58,9 @@ cleared by ``start_i``.
 
 ``take_o`` is a one-cycle pulse registered at ``e0``. The clock controller
 clears its functional owner and raises ``test_mode_o`` at the next edge, and
-moves the multiplexer to the core clock at edge ``e0+3`` if it is on the
-tester clock. ``pulse_o`` is registered at edge ``n-1`` for a pulse at edge
+moves the multiplexer to the core clock by edge ``e0+3`` if it is on the
+tester clock. A take can meet the hand-over that follows a tester mode's exit,
+which then moves the multiplexer itself. ``pulse_o`` is registered at edge ``n-1`` for a pulse at edge
 ``n``, and the clock controller ORs it into the core gate's enable without a
 register, so the gate's latch takes it in the low phase before edge ``n``.
 ``slice_taken_i`` is ``test_mode_o`` seen in the core domain, and

@@ -301,8 +301,10 @@ latency is not part of it. No cycle is lost between steps, patterns or
 phases, at every divider. The three cycles after ``e0`` hand the scan clock
 from its owner to the sequencer: the core gate is turned off after edge
 ``e0+1``, two cycles pass with the scan clock low, and the multiplexer is
-moved to the core clock at edge ``e0+3`` if a tester mode had left it on the
-tester clock.
+moved to the core clock by edge ``e0+3`` if a tester mode had left it on the
+tester clock. It moves earlier when the run starts within three cycles of
+leaving a tester mode, whose own hand-over then moves it, and both gated
+clocks are low at that edge.
 
 ``PATTERNS_DONE`` counts the patterns whose unload has finished and reads
 ``P`` after the run. A run of ``P' < P`` patterns from the same seed ends with
@@ -427,7 +429,8 @@ the whole written word with the codes. The access rules are the following.
 - A ``START`` while ``MODE`` is not LBIST completes with ``PSLVERR``, starts
   nothing and sets ``ERROR.CODE = MODE``.
 - A ``START`` with a field out of range completes with ``PSLVERR``, starts
-  nothing and sets ``ERROR.CODE = RANGE``. The ranges are ``P`` from 1, ``S``
+  nothing and sets ``ERROR.CODE = RANGE``. When ``MODE`` is not LBIST as well,
+  the code is ``MODE``. The ranges are ``P`` from 1, ``S``
   from 1 to 1,024, ``D`` of 1, 2, 4 or 8, ``K`` from 1 to 4, ``G`` from 2 and
   ``Q`` from 1.
 - A write of another code to ``CMD``, a write to a read-only register, an
@@ -460,7 +463,14 @@ after ``slice_rst_ni`` falls, and ``scan_en_o`` and ``quiesce_req_o`` are low
 from that edge. A slice reset that falls before the last unload edge ``E``
 ends the run with ``SLICE_RESET``, even when ``DONE`` is set at ``E+2``. One
 that falls after edge ``E`` leaves the run's own outcome, because the MISR is
-then complete.
+then complete. The sequencer sees a slice reset at the second edge after it
+falls, so a run that an ``ABORT`` or the quiesce timeout ends before then
+keeps that outcome. ``CYCLES`` then holds the edges from ``e0`` to the edge at
+which ``DONE`` is set, or zero before ``e0``.
+
+The core sees the slice reset through a synchronizer, from the second core
+edge after ``slice_rst_ni`` falls to the fourth after it rises, and "while the
+slice is in reset" means that window.
 
 6.5 Modes
 ---------
@@ -520,7 +530,8 @@ are the following.
   of edge ``N - j``.
 - Capture: after the last shift edge of a pattern the tester lowers
   ``tester_se_i`` while ``test_clk_i`` is low and keeps both low for at least
-  ``G + K + 10`` core cycles (30 ns at the defaults). The fall of
+  ``G + K + 10`` core cycles (30 ns at the defaults), with ``G`` and ``K`` as
+  the burst uses them. The fall of
   ``tester_se_i`` passes a two-flop synchronizer. If ``a`` is the first core
   edge after the fall, the multiplexer moves to the core clock at edge
   ``a+2``, ``K`` pulses follow at edges ``a+G+3`` to ``a+G+K+2``, and the

@@ -360,7 +360,11 @@ module bgw_lb_occ
   `BGW_ASSERT(a_taken_held, !$fell(test_mode_q), clk_i, slice_rst_n)
   `BGW_ASSERT(a_func_not_returned, !$rose(func_owner_q), clk_i, slice_rst_n)
   `BGW_ASSERT(a_core_reset_keeps_slice, !$past(rst_ni) |-> $stable(slice_state), clk_i, slice_rst_n)
-  `BGW_ASSERT(a_take_from_idle, take_i |-> (state_q == OccIdle) && !tester_mode, clk_i, all_live)
+  // A take can meet the release that follows a tester mode's exit, which
+  // then moves the select to the core clock before e0+3
+  `BGW_ASSERT(a_take_from_idle,
+              take_i |-> ((state_q == OccIdle) || (state_q == OccRelease)) && !tester_mode, clk_i,
+              all_live)
   `BGW_ASSERT(a_pulse_taken, pulse_i |-> test_mode_q && !burst_busy_o, clk_i, all_live)
   `BGW_ASSERT(a_burst_taken, burst_pulse_q |-> test_mode_q && (state_q == OccCapture), clk_i,
               all_live)
