@@ -21,6 +21,7 @@ include tools/pnr.mk
 include formal/formal.mk
 include formal/lbist_formal.mk
 include dv/coverage/coverage.mk
+include dv/coverage/lbist.mk
 
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/bgw_lint.vlt
 SLANG_LINT     := slang -Irtl --error-limit=50
@@ -79,6 +80,7 @@ SUITES += $(1)
 test-$(1):
 	$$(call sim_cocotb,$(BUILD)/$(1),$(2),$(3),$(LBIST_FILES) $(4),$(SEED),$(5))
 	@$(PYTHON) dv/check_results.py $(BUILD)/$(1)/results.xml
+$$(eval $$(call lbist_cov_suite,$(1),$(2),$(3),$(subst $$,$$$$,$(4)),$(subst $$,$$$$,$(5))))
 endef
 
 START_PART_tb_lbist := bgw_lbist_top
@@ -95,8 +97,10 @@ test:
 	@echo "summary of $(words $(SUITES)) suites:"
 	@$(PYTHON) dv/check_results.py $(foreach s,$(SUITES),$(BUILD)/$(s)/results.xml)
 
-# The logic test subsystem's proofs are part of make formal
+# The logic test subsystem's proofs and coverage are part of make formal and
+# make coverage
 formal: formal-lbist
+coverage: coverage-lbist
 
 # -----------------------------------------------------------------------------
 # Self-checks of the logic test subsystem's reference model

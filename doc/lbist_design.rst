@@ -169,3 +169,34 @@ a random start state; the boot run twice with different X values; the tester
 modes with encoded patterns, capture and unload, bypass with a broken chain,
 mode changes and resets in a tester mode; and the review findings LR-1 to
 LR-5.
+
+The cover points are bound into ``bgw_lbist_top`` and are built only in the
+harness (``dv/tb/bgw_cover_lbist.sv``). A reset is counted in the phase that
+``STATUS.PHASE`` shows when its pin falls, and an abort in the phase of the
+edge at which it is performed. ``make coverage-lbist`` fails if any of them,
+or any cover point of the units, is not hit, or if a file of the subsystem is
+under 90% of its lines or branches. The points are listed below.
+
+================  ===========================================================
+Group             Points
+================  ===========================================================
+Outcome           Pass, fail, aborted, ``TIMEOUT`` and ``SLICE_RESET``
+Completed runs    ``D`` of 1, 2, 4 and 8, ``K`` of 1 to 4, ``G`` of 2 and 15,
+                  ``S`` of 4 or less and of 1,024, ``P`` of 1, a fail with
+                  ``K`` of 2 or more, a pass with chains masked
+Abort             While idle, in each of the nine run phases, with the
+                  acknowledge
+Errors            ``MODE``, ``RANGE``, a write refused while ``BUSY`` from APB
+                  and from the TAP, an APB write of a tester mode
+Resets            Core, slice and TAP reset alone in each run phase and in a
+                  tester mode, an access in the first cycle after each
+Meeting requests  APB and TAP in the same cycle, both writing one register
+Boot              Boot run started and passed
+Tester modes      Entry, change, exit, capture bursts in both modes, LFSR
+                  clear, channel injection, bypass shift, a tester mode
+                  written during a slice reset
+Review findings   LR-1 clocked and skipped handshake, LR-2 core reset with the
+                  slice taken and on the tester clock, LR-3 boot run with a
+                  mask, LR-4 acknowledge after 100 or more cycles, LR-5 loads
+                  through the phase shifter
+================  ===========================================================
