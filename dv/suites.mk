@@ -34,14 +34,18 @@ $(eval $(call suite,slice_boot,tb_slice,test_top_path,$(SLICE) -GDepth=1,boot_pr
 $(eval $(call suite,slice_d3,tb_slice,test_top_path,$(SLICE) -GDepth=3))
 $(eval $(call suite,slice_d1,tb_slice,test_top_path,$(SLICE) -GDepth=1,^(?!.*boot_program_write_refused)))
 
+# The TAP on the slice
+$(eval $(call suite,tap_tb,tb_slice,test_top_tap,$(SLICE) -GDepth=1 +tap_part=main))
+$(eval $(call suite,tap_reset_tb,tb_slice,test_top_tap,$(SLICE) -GDepth=1 +tap_part=reset))
+
 # Sessions under functional traffic at collar depths 1 and 3, two tests a
 # suite so that no suite holds up the parallel run
 FUNC_SESSIONS := \.(back_to_back_sessions|all_backgrounds)$$
 FUNC_REPAIRS  := \.(abort_then_rerun|repair_and_retest)$$
-$(eval $(call suite,func_d1,tb_slice,test_top_func,$(SLICE_TB) -GDepth=1 $(TRAFFIC),$(FUNC_SESSIONS)))
-$(eval $(call suite,func_d1_repair,tb_slice,test_top_func,$(SLICE_TB) -GDepth=1 $(TRAFFIC),$(FUNC_REPAIRS)))
 $(eval $(call suite,func_d3,tb_slice,test_top_func,$(SLICE_TB) -GDepth=3 $(TRAFFIC),$(FUNC_SESSIONS)))
+$(eval $(call suite,func_d1,tb_slice,test_top_func,$(SLICE_TB) -GDepth=1 $(TRAFFIC),$(FUNC_SESSIONS)))
 $(eval $(call suite,func_d3_repair,tb_slice,test_top_func,$(SLICE_TB) -GDepth=3 $(TRAFFIC),$(FUNC_REPAIRS)))
+$(eval $(call suite,func_d1_repair,tb_slice,test_top_func,$(SLICE_TB) -GDepth=1 $(TRAFFIC),$(FUNC_REPAIRS)))
 
 # Random abort placements at collar depths 1 and 3
 $(eval $(call suite,abort_d1,tb_slice,test_top_abort,$(SLICE) -GDepth=1))
@@ -61,10 +65,6 @@ $(eval $(call suite,corner_d3,tb_slice,test_top_corner,$(SLICE) -GDepth=3))
 
 # Abort at a session boundary and core reset in fuse programming
 $(eval $(call suite,review_d3,tb_slice,test_top_review,$(SLICE) -GDepth=3))
-
-# The TAP on the slice
-$(eval $(call suite,tap_tb,tb_slice,test_top_tap,$(SLICE) -GDepth=1 +tap_part=main))
-$(eval $(call suite,tap_reset_tb,tb_slice,test_top_tap,$(SLICE) -GDepth=1 +tap_part=reset))
 
 # Unit tests, the analyzer's own testbench of 2,000 random maps among them
 $(eval $(call suite,repair_unit,tb_repair_unit,unit.test_repair_unit,$(CURDIR)/dv/tb/bgw_fuse_model.sv $(CURDIR)/dv/tb/tb_repair_unit.sv))
