@@ -32,11 +32,12 @@ all: lint test elab
 
 # Everything continuous integration runs, side by side. The long targets each
 # keep a job count of their own, so that the tail of one fills the cores that
-# another leaves idle. The nine recipes (mutants has two) start at once, and
-# -k lets every one run to its end, so a lint or elaboration error is reported
-# with the rest and still fails ci.
+# another leaves idle. The top level has one job for each of the eleven
+# recipes below it (mutants, coverage and formal have two each), so none
+# waits for a slot. With -k every one runs to its end, so a lint or
+# elaboration error is reported with the rest and still fails ci.
 ci:
-	$(MAKE) --no-print-directory -k -j9 test mutants coverage formal \
+	$(MAKE) --no-print-directory -k -j11 test mutants coverage formal \
 	  lint model-check encode-rate elab MUTANT_JOBS=4 COV_JOBS=3 FORMAL_JOBS=3
 
 # -----------------------------------------------------------------------------
