@@ -29,6 +29,13 @@ FUNC_TRAFFIC ?= 0
 TRAFFIC      := +func_traffic=1 +func_seed=$(SEED)
 SLICE        := $(SLICE_TB) +func_traffic=$(FUNC_TRAFFIC) +func_seed=$(SEED)
 
+# Repair delivery on the slice, split to keep each run short
+$(eval $(call suite,repair_fuse_tb,tb_slice,test_top_repair,$(SLICE) -GDepth=1 +repair_part=fuse))
+$(eval $(call suite,repair_tb,tb_slice,test_top_repair,$(SLICE) -GDepth=1 +repair_part=main))
+$(eval $(call suite,repair_err_tb,tb_slice,test_top_repair,$(SLICE) -GDepth=1 +repair_part=error))
+$(eval $(call suite,repair_load_tb,tb_slice,test_top_repair,$(SLICE) -GDepth=1 +repair_part=load))
+$(eval $(call suite,repair_boot_tb,tb_slice,test_top_repair,$(SLICE) -GDepth=1 +repair_part=boot))
+
 # Test path at collar depths 1 and 3, the boot test on its own
 $(eval $(call suite,slice_boot,tb_slice,test_top_path,$(SLICE) -GDepth=1,boot_program_write_refused))
 $(eval $(call suite,slice_d3,tb_slice,test_top_path,$(SLICE) -GDepth=3))
@@ -50,13 +57,6 @@ $(eval $(call suite,func_d1_repair,tb_slice,test_top_func,$(SLICE_TB) -GDepth=1 
 # Random abort placements at collar depths 1 and 3
 $(eval $(call suite,abort_d1,tb_slice,test_top_abort,$(SLICE) -GDepth=1))
 $(eval $(call suite,abort_d3,tb_slice,test_top_abort,$(SLICE) -GDepth=3))
-
-# Repair delivery on the slice, split to keep each run short
-$(eval $(call suite,repair_err_tb,tb_slice,test_top_repair,$(SLICE) -GDepth=1 +repair_part=error))
-$(eval $(call suite,repair_load_tb,tb_slice,test_top_repair,$(SLICE) -GDepth=1 +repair_part=load))
-$(eval $(call suite,repair_tb,tb_slice,test_top_repair,$(SLICE) -GDepth=1 +repair_part=main))
-$(eval $(call suite,repair_fuse_tb,tb_slice,test_top_repair,$(SLICE) -GDepth=1 +repair_part=fuse))
-$(eval $(call suite,repair_boot_tb,tb_slice,test_top_repair,$(SLICE) -GDepth=1 +repair_part=boot))
 
 # Collection and analysis on the slice
 $(eval $(call suite,collect_top,tb_slice,test_top_collect,$(SLICE) -GDepth=3))
