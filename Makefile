@@ -33,12 +33,13 @@ all: lint test elab
 # Everything continuous integration runs, side by side. The long targets each
 # keep a job count of their own, so that the tail of one fills the cores that
 # another leaves idle. The top level has one job for each of the eleven
-# recipes below it (mutants, coverage and formal have two each), so none
-# waits for a slot. With -k every one runs to its end, so a lint or
-# elaboration error is reported with the rest and still fails ci.
+# recipes below it (mutants has two), so none waits for a slot. With -k every
+# one runs to its end, so a lint or elaboration error is reported with the
+# rest and still fails ci.
 ci:
-	$(MAKE) --no-print-directory -k -j11 test mutants coverage formal \
-	  lint model-check encode-rate elab MUTANT_JOBS=4 COV_JOBS=3 FORMAL_JOBS=3
+	$(MAKE) --no-print-directory -k -j13 test mutants coverage coverage-lbist formal \
+	  formal-lbist lint model-check encode-rate elab MUTANT_JOBS=6 MUTANT_JOBS_LBIST=2 \
+	  COV_JOBS=3 FORMAL_JOBS=3
 
 # -----------------------------------------------------------------------------
 # Lint of each shipped file list
@@ -98,10 +99,6 @@ test:
 	@echo "summary of $(words $(SUITES)) suites:"
 	@$(PYTHON) dv/check_results.py $(foreach s,$(SUITES),$(BUILD)/$(s)/results.xml)
 
-# The logic test subsystem's proofs and coverage are part of make formal and
-# make coverage
-formal: formal-lbist
-coverage: coverage-lbist
 
 # -----------------------------------------------------------------------------
 # Self-checks of the logic test subsystem's reference model
@@ -128,6 +125,7 @@ elab:
 MUTANT_UNITS       ?= march collar collect analyze regs repair tap
 MUTANT_UNITS_LBIST ?= lb_regs lb_seq lb_occ lb_decomp lb_compact
 MUTANT_JOBS        ?= $(JOBS)
+MUTANT_JOBS_LBIST  ?= $(MUTANT_JOBS)
 
 .PHONY: mutants-bisr mutants-lbist
 
@@ -138,7 +136,7 @@ mutants-bisr:
 	$(PYTHON) dv/mutants/mutants.py run --jobs $(MUTANT_JOBS) --units $(MUTANT_UNITS)
 
 mutants-lbist:
-	$(PYTHON) dv/mutants/mutants.py --table lbist run --jobs $(MUTANT_JOBS) \
+	$(PYTHON) dv/mutants/mutants.py --table lbist run --jobs $(MUTANT_JOBS_LBIST) \
 	  --units $(MUTANT_UNITS_LBIST)
 
 # -----------------------------------------------------------------------------
