@@ -9,6 +9,13 @@ analyzers allocate the spares, and the repair unit delivers the repairs to the
 macros' repair registers and to a 4,096-bit fuse store. Software reaches the
 block over APB and an interrupt, and the tester over an IEEE 1149.1 TAP.
 
+The repository holds a second top for the same slice, the logic test
+subsystem `bgw_lbist_top`. It runs an at-speed logic BIST over the slice's 256
+scan chains from a 64-bit LFSR and a phase shifter into a 64-bit MISR, with an
+on-chip clock controller, and serves the tester as a continuous-flow
+decompressor and an X-masking compactor on eight channels each way, or as a
+bypass that concatenates the chains.
+
 ## Block diagram
 
 ```
@@ -61,12 +68,59 @@ The interface specification is `doc/interface.rst`, the microarchitecture is
 findings with their covering tests are in `doc/design_review.rst`. Software
 uses `sw/bgw_regs.h`.
 
+## Logic test subsystem
+
+```
+            APB ──► ┌─────────────┐ start, abort ┌────────────┐  pulse  ┌────────────┐
+ TAP ─► bgw_tap ───►│ bgw_lb_regs ├─────────────►│ bgw_lb_seq ├────────►│ bgw_lb_occ ├──► scan_clk_o
+                    └──────┬──────┘              └─────┬──────┘ take    │ 2 gates,   │◄── test_clk_i
+                           │ mode, mask, seed          │ scan_en_o,     │ clock mux  │◄── tester_se_i
+                           │ configuration             │ LFSR and MISR  └────────────┘──► test_mode_o
+                           ▼                           ▼ controls
+ tester_si_i[7:0] ──►┌──────────────────────────┐ chain_si_o[255:0] ┌───────────────────┐
+                     │ bgw_lb_decomp: LFSR,     ├──────────────────►│ slice scan chains │
+                     │ injectors, phase shifter │                   │ (not in the block)│
+                     └──────────────────────────┘                   └─────────┬─────────┘
+ tester_so_o[7:0] ◄──┌──────────────────────────┐ chain_so_i[255:0]           │
+                     │ bgw_lb_compact: mask,    │◄────────────────────────────┘
+                     │ MISR, channel XOR        │
+                     └──────────────────────────┘
+```
+
+- LBIST run of up to 2^24 - 1 patterns: quiesce handshake with a timeout while
+  the slice keeps its functional clock, seed load, first load, then settle,
+  capture, settle and unload for each pattern, and the signature compare.
+  A run takes exactly `4 + P(SD + 2G + K) + SD + 2` core cycles from the
+  acknowledge at shift lengths `S` up to 1,024, dividers `D` of 1, 2, 4 and 8,
+  1 to 4 capture pulses `K` on consecutive core cycles and 2 to 15 settle
+  cycles `G`, with no cycle lost between steps, patterns or phases.
+- Clock controller with a latch-based gate on the core clock and one on the
+  tester clock, and a clock multiplexer whose select changes only while both
+  gated clocks are low. The slice-side state is reset only by the slice's own
+  reset, so a core reset never releases a slice that holds test data.
+- 64-bit internal-form LFSR (x^64 + x^61 + x^34 + x^9 + 1) with eight channel
+  injectors, and a phase shifter that XORs five LFSR bits for each chain from
+  a generated table in which no chain repeats another and none is the sum of
+  two others within 1,024 shift cycles.
+- 256-bit chain mask, four-to-one XOR into a 64-bit MISR (x^64 + x^4 + x^3 +
+  x + 1), and 32-to-one XOR onto the eight scan-out channels.
+- Tester compressed and bypass modes, selected only through the TAP, with
+  capture bursts of `K` core-clock pulses started by the synchronized fall of
+  the tester's scan enable.
+- Boot run at reset release with every configuration register's reset value
+  a parameter of the top, abort, and the errors of the specification with
+  `PSLVERR`, error codes and an interrupt.
+
+Its interface specification is `doc/lbist_interface.rst`, the
+microarchitecture and test plan are `doc/lbist_design.rst`, and software uses
+`sw/bgw_lbist_regs.h`.
+
 ## Repository
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | SystemVerilog RTL, `bgw.f` (everything but the collars) and `bgw_collar.f` |
-| `sw/` | `bgw_regs.h`, the register map |
+| `rtl/` | SystemVerilog RTL, `bgw.f` (everything but the collars), `bgw_collar.f` and `bgw_lbist.f` (the logic test subsystem); `rtl/gen/` holds the generator of the phase-shifter table |
+| `sw/` | `bgw_regs.h` and `bgw_lbist_regs.h`, the register maps |
 | `doc/` | specification, microarchitecture with the test plan, review findings |
 | `dv/` | cocotb testbench, reference models (`dv/model/`), tests, test inputs (`dv/tests/cases/`), mutants (`dv/mutants/`), coverage (`dv/coverage/`) |
 | `syn/` | synthesis constraints |
@@ -83,25 +137,35 @@ of `dv/requirements.txt`, is
 make ci
 ```
 
-It runs `make lint` (Verilator `-Wall` and slang on each shipped file list and
-on collection and analysis at Rs = Cs = 2) and `make elab` (the synthesis
-tool's check for latches, loops and undriven or multiply driven nets), and
-then the following targets side by side:
+It runs the following targets side by side:
 
-- `make test`: every cocotb suite of `dv/suites.mk`, in parallel, each from a
-  random start state drawn from its seed and then reset;
-- `make mutants`: the 30 deliberate one-line test bugs of
-  `dv/mutants/mutants.tsv`, each applied to a copy of the RTL;
-- `make formal`: the SymbiYosys proofs of `formal/`;
-- `make coverage`: line and branch coverage of the unit suites under
-  Verilator, with the cover points of the test plan (`doc/design.rst`,
-  section 4).
+- `make lint`: Verilator `-Wall` and slang on each shipped file list
+  (`bgw_lbist.f` included) and on collection and analysis at Rs = Cs = 2;
+- `make elab`: the synthesis tool's check for latches, loops and undriven or
+  multiply driven nets, with the clock-gate wrapper of `bgw_lbist_top` as a
+  black box because its latch is the gating cell's own;
+- `make test`: every cocotb suite of `dv/suites.mk` and `dv/suites_lbist_*.mk`,
+  in parallel, each from a random start state drawn from its seed and then
+  reset;
+- `make mutants`: the deliberate one-line test bugs of
+  `dv/mutants/mutants.tsv` (memory BISR) and `dv/mutants/mutants_lbist.tsv`
+  (logic test subsystem), 30 each, every one applied to a copy of the RTL;
+- `make formal` and `make formal-lbist`: the SymbiYosys proofs of `formal/`
+  for the memory BISR and for the logic test subsystem;
+- `make coverage` and `make coverage-lbist`: line and branch coverage under
+  Verilator, with the cover points of the test plans (`doc/design.rst` and
+  `doc/lbist_design.rst`, section 4);
+- `make model-check`: the logic test reference model's self-checks, and a
+  check that the committed phase-shifter table is its generator's output;
+- `make encode-rate`: the compressed-mode encoding rate of random patterns.
 
 Outside CI run `make synth` (synthesis of the top, the units and the collars),
-`make pnr` (layout of each unit with its routed netlist proved equal to the
-RTL), `make equiv` (equivalence of each synthesized unit), `make gate`
-(gate-level simulation of the synthesized top and collar),
-`make coverage-slice` (coverage of every suite) and `make prove-m26`.
+`make synth-lbist` (synthesis of the logic test subsystem), `make pnr` (layout
+of each unit and of the logic test subsystem, with each routed netlist proved
+equal to the RTL), `make equiv` (equivalence of each synthesized unit),
+`make gate` and `make gate-lbist` (gate-level simulation of the synthesized
+netlists), `make coverage-slice` (coverage of every suite), `make prove-m26`
+and `make prove-lbist-mutants` (equivalence proofs of surviving mutants).
 
 ## Release 1.0
 
@@ -202,6 +266,29 @@ The equivalence checker and the gate-level runs give the results below.
 | Synthesized top on the slice, March C- on data group 5 with three faulty macros, soft repair and retest, against the reference model and the solver | `make gate-march` | pass, 45,942 cycles |
 | Synthesized data collar at depth 3 in its unit test | `make gate-collar` | 4 of 4, on the collar RTL of this revision |
 
+## Measured results of the logic test subsystem
+
+All figures were measured on the RTL of this revision, with expected values
+from the reference model `dv/model/lbist_model.py` and the GF(2) encoder
+`dv/model/lbist_encoder.py`, both written from the specification.
+
+| Figure | Target | Result |
+|---|---|---|
+| Tests of the subsystem | `make test` (suites of `dv/suites_lbist_*.mk`) | 130 passed, 0 failed, 28 suites |
+| Run length against `4 + P(SD + 2G + K) + SD + 2`, quiesce latencies 3 and 200, dividers 1 and 4, two shift lengths | `make test-lbist_run_quiesce` | `CYCLES` exact in every case |
+| Dividers 1, 2, 4 and 8, `K` of 1 to 4, `G` of 2 and 15 | `make test-lbist_run_good` | signature, `PASS`, `PATTERNS_DONE` and `CYCLES` equal to the model |
+| Pulse and scan-enable schedule, edge by edge | `make test-lbist_run_edges` | equal to the specification's run sequence |
+| Stuck-at and transition faults, LBIST | `make test-lbist_run_faults` | MISR equal to the model's faulty signature; transition faults pass at `K` of 1 and fail at 2 and 3 |
+| Masked X chain under two X values, and under `x` | `make test-lbist_run_faults`, `test-lbist_tester_modes` | signature unchanged and equal to the model |
+| Boot run three times with different X values on masked X chains | `make test-lbist_run_boot` | pass each time |
+| Encoding rate at 80% of the injected variables, 256 chains of the pattern's length | `make encode-rate` | 499 of 500 (99.8%) at 32, 50 of 50 at 1,024 (target 99%) |
+| Encoded patterns on the RTL, unload at `tester_so_o`, bypass with a broken chain | `make test-lbist_tester_modes`, `test-lbist_tester_faults` | chain contents equal to the care bits, channels equal to the model, break located |
+| Clock monitor on `scan_clk_o` | every test of `tb_lbist` | no pulse or gap shorter than half a period of its source |
+| Mutants (deliberate test bugs) | `make mutants-lbist` | 27 killed, 3 proved equivalent with eqy (`make prove-lbist-mutants`), 0 waived |
+| Formal proofs, sequencer | `make formal-lbist` | 15 properties proved by k-induction (depth 4) at S up to 3, P up to 3, every D, K and G, Q up to 15 |
+| Formal proofs, clock controller | `make formal-lbist` | 13 properties proved (abc pdr) |
+| Line and branch coverage under Verilator | `make coverage-lbist` | 100% of lines and branches in every file of the subsystem that has any, 89 of 89 cover points |
+
 ## Known issues
 
 Each open point is listed with its reason.
@@ -225,3 +312,11 @@ Each open point is listed with its reason.
 | Abort during fuse commands | An ABORT during FUSE_LOAD or FUSE_PROGRAM takes effect when the command ends, because the repair unit has no abort input. The specification states this. |
 | Mutant waiver | M26 survives and is waived as equivalent, proved with eqy (`make prove-m26`). |
 | No boundary scan | The TAP has no boundary-scan register; EXTEST and SAMPLE select BYPASS. |
+| Logic test: synthesis estimate of the tester clock | `make synth-lbist` reports the tester clock missed by 293 ps by its layout estimate, on the port-to-port path from `chain_so_i` to `tester_so_o`. The estimate ignores the asynchronous clock groups and the false path of the SDC for this path. The synthesis timer gives +7,243 ps on it and the layout +6,894.7 ps at WC (`make pnr-lbist`). |
+| Logic test: clock gate in the equivalence proof | The routed netlist of `bgw_lbist_top` is proved equal to an RTL that reads the gating-cell binding in place of the clock-gate wrapper, because the checker found no partner for the wrapper's latch. The latch model is therefore not compared with the cell, and with three clocks the check leaves glitches and clock crossings unchecked. |
+| Logic test: encoding bound | The 99% encoding figure holds for care bits placed at random over chains of the pattern's length from a length of 24 on (LR-6, LR-7). With unequal chain lengths or shorter patterns the tester's pattern generation must keep to the bound that the specification states, section 7. `make encode-rate` measures lengths of 32 and 1,024 only. |
+| Logic test: reset-domain crossings | `test_mode_o` is cleared asynchronously by the slice reset and read by the sequencer's handshake-skip decision without a synchronizer, and a core reset that asserts next to a clock edge can cut a strobe into the slice-side registers of the clock controller inside their setup window. Both were found by reading, and neither is reached in zero-delay simulation. |
+| Logic test: elaboration warnings | The elaboration check warns (SV-258) that the registers that drive the clock-gate enables and the multiplexer select clock blocks that read registers of the same edge. The gate's latch holds its enable through the high phase, and the LBIST suites check the schedule edge by edge; the hold of these paths depends on the clock tree. |
+| Logic test: coverage runs | Verilator checks `disable iff` only at the property's clock, so `a_step_keeps_state` of `bgw_lb_decomp` fails falsely across a core reset under coverage, and `make coverage-lbist` reports that waiver. The coverage models start from zero, not from a random state. |
+| Logic test: mutant draw | The 30 rows drawn with shuf fell in the register file, sequencer and clock controller only; no line of `bgw_lb_decomp` or `bgw_lb_compact` was drawn. |
+| Logic test: timing figures not specified | The specification gives no figure for the slice's wires or the tester's strobe. The SDCs assume 500 ps and 50 ps on the chain ports and a strobe 2 ns before the tester clock's rising edge. |
