@@ -288,6 +288,8 @@ from the reference model `dv/model/lbist_model.py` and the GF(2) encoder
 | Formal proofs, sequencer | `make formal-lbist` | 15 properties proved by k-induction (depth 4) at S up to 3, P up to 3, every D, K and G, Q up to 15 |
 | Formal proofs, clock controller | `make formal-lbist` | 13 properties proved (abc pdr) |
 | Line and branch coverage under Verilator | `make coverage-lbist` | 100% of lines and branches in every file of the subsystem that has any, 89 of 89 cover points |
+| Synthesis at 600 MHz, ASAP7 slow corner, ideal clocks | `make synth-lbist` | 6,466 cells, 1,188 registers, 893.7 um2; slack +116.5 ps on the core clock, +475.7 ps on the scan clock in LBIST mode (chain input path), +7,240 ps on the tester clock, +3,904 ps on TCK |
+| Layout of the whole top at WC and BC, 1,667 ps core, 10 ns tester clock, 20 ns TCK | `make pnr-lbist` | 7,571 cells, 1,076.5 um2, setup +510.2 ps and hold +69.7 ps at WC, setup +591.6 ps and hold +17.4 ps at BC, no router DRC violation, no unrouted net, routed netlist proved equal to the RTL |
 
 ## Known issues
 
