@@ -89,3 +89,12 @@ $(eval $(call suite,tap_core_unit,bgw_tap_core,unit.test_tap_core_unit,))
 # Random abort placements at collar depths 1 and 3
 $(eval $(call suite,abort_d1,tb_slice,test_top_abort,$(SLICE) -GDepth=1))
 $(eval $(call suite,abort_d3,tb_slice,test_top_abort,$(SLICE) -GDepth=3))
+
+# Coverage only: the review tests on the depth-1 slice model, which the
+# coverage run builds for the TAP suites, so that no second slice model is
+# built
+COV_EXTRA_SUITES := review_d1
+$(eval $(call cov_suite,review_d1,tb_slice,test_top_review,$(SLICE) -GDepth=1))
+
+# Slice suites of make coverage, the longest first
+COV_SLICE_SUITES := tap_reset_tb tap_tb review_d1

@@ -31,20 +31,31 @@ COV_FLAGS := -cc --exe --vpi --prefix Vtop -o Vtop \
   -Wno-fatal -Wno-lint -Wno-style -Wno-SYMRSVDWORD -Wno-MULTIDRIVEN \
   -LDFLAGS "-Wl,-rpath,$(COV_LIBDIR) -L$(COV_LIBDIR) -lcocotbvpi_verilator"
 
-# Every signal is public in a unit model. In the slice model only the harness
-# is, because the symbol table of every collar signal made each C++ file of
-# the model take minutes to compile.
+# Every signal is public in a unit model. In the slice model only the
+# harness's ports are. A net that cocotb may write is an input to Verilator,
+# so every public net inside the harness put all 136 collars in the logic
+# evaluated at each call of the model, which held the slice at 10 to 25
+# cycles a second.
 cov_public = $(if $(filter tb_slice,$(1)),$(CURDIR)/dv/coverage/slice_public.vlt,--public-flat-rw)
 
-# The slice model is about 600 MB of C++, so models are compiled without
-# optimization, which takes less than half the time of -O1
-COV_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+# Verilator writes the code of every instance separately, so each collar adds
+# about 4 MB of C++, and its fail-reduction tree costs about 175 us a cycle
+# without optimization. The slice model therefore places collars only on the
+# groups that its suites test (0 to 4) and is compiled with -O1. The other
+# groups keep their macro models and repair chains.
+COV_COLLAR_GROUPS ?= 31
+cov_slice_params   = $(if $(filter tb_slice,$(1)),-GCollarGroups=$(COV_COLLAR_GROUPS))
+
+COV_OPT       ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+COV_SLICE_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+cov_opt        = $(if $(filter tb_slice,$(1)),$(COV_SLICE_OPT),$(COV_OPT))
 
 # One model per toplevel and parameter set, shared by the suites that differ
 # only in test modules, filter or plusargs
 cov_empty :=
 cov_space := $(cov_empty) $(cov_empty)
-cov_model  = $(COV_DIR)/model/$(1)$(subst $(cov_space),,$(subst =,-,$(filter -G%,$(2))))
+cov_model  = $(COV_DIR)/model/$(1)$(subst $(cov_space),,$(subst =,-,$(filter -G%,$(2) \
+               $(call cov_slice_params,$(1)))))
 
 define cov_build
 COV_MODELS += $(1)
@@ -54,9 +65,9 @@ $(1)/Vtop: $(RTL_FILES) $(filter %.sv,$(3)) $(call cover_files,$(3)) $(COV_MAIN)
 	@echo "verilator: $(2) $(filter -G%,$(3)) in $(1)"
 	@start=$$$$(date +%s); \
 	$(VERILATOR) $(COV_FLAGS) $(call cov_public,$(2)) -Mdir $(1) --top-module $(2) -I$(RTL_DIR) \
-	  $(RTL_FILES) $(call cover_files,$(3)) $(filter-out +%,$(3)) $(COV_MAIN) \
-	  > $(1)/verilator.log 2>&1 && \
-	$(MAKE) -s -C $(1) -j$(COV_CXX_JOBS) -f Vtop.mk $(COV_OPT) Vtop > $(1)/compile.log 2>&1; \
+	  $(RTL_FILES) $(call cover_files,$(3)) $(filter-out +%,$(3)) $(call cov_slice_params,$(2)) \
+	  $(COV_MAIN) > $(1)/verilator.log 2>&1 && \
+	$(MAKE) -s -C $(1) -j$(COV_CXX_JOBS) -f Vtop.mk $(call cov_opt,$(2)) Vtop > $(1)/compile.log 2>&1; \
 	status=$$$$?; echo $$$$(( $$$$(date +%s) - start )) > $(1)/build.time; \
 	if [ $$$$status -ne 0 ]; then tail -20 $(1)/verilator.log $(1)/compile.log; exit 1; fi
 endef
@@ -82,13 +93,12 @@ cov-$(1): $(call cov_model,$(2),$(4))/Vtop
 endef
 
 # -----------------------------------------------------------------------------
-# Suites in parallel, then merge, report and check. CI runs the unit scope,
-# every suite but those on the slice harness: the slice model simulated about
-# 25 core cycles a second under Verilator, so its suites would not finish in a
-# CI run. coverage-slice runs every suite and requires every file and cover
-# point.
+# Suites in parallel, then merge, report and check. make coverage runs the
+# unit suites and the slice suites of COV_SLICE_SUITES, which between them
+# must reach every RTL file and every cover point of the test plan.
+# coverage-slice runs every suite, coverage-units the unit suites alone.
 # -----------------------------------------------------------------------------
-.PHONY: coverage coverage-slice
+.PHONY: coverage coverage-slice coverage-units
 
 # $(call cov_all,suites,scope)
 define cov_all
@@ -112,7 +122,15 @@ define cov_all
 endef
 
 coverage:
-	$(call cov_all,$(COV_UNIT_SUITES),units)
+	$(call cov_all,$(COV_SLICE_SUITES) $(COV_UNIT_SUITES),slice)
 
+# Every suite needs collars on every group
 coverage-slice:
-	$(call cov_all,$(SUITES),slice)
+	@$(MAKE) --no-print-directory coverage-every COV_COLLAR_GROUPS=131071
+
+.PHONY: coverage-every
+coverage-every:
+	$(call cov_all,$(SUITES) $(COV_EXTRA_SUITES),slice)
+
+coverage-units:
+	$(call cov_all,$(COV_UNIT_SUITES),units)

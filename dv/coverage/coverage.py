@@ -9,9 +9,10 @@
 results, the failed assertions in its log and its coverage file.
 
 ``coverage.py report MERGED [--scope units]`` reads the merged coverage file,
-applies ``exclusions.txt``, prints one table of lines and branches per unit
-and the hit count of every test plan cover point, and fails on a figure under
-the target, an unhit cover point or a missing suite result.
+applies ``exclusions.txt``, prints the lines and branches of each unit and of
+each RTL file and the hit count of every test plan cover point, and fails on a
+file under the target in lines or in branches, a file without points, an unhit
+cover point or a missing suite result.
 
 A line is a source line of ``rtl/`` that belongs to a line or branch point
 (the lines a point lists), and it is hit when one of its points has a count.
@@ -249,15 +250,17 @@ def report(args):
             row[2] += count > 0
             row[3] += 1
 
-    # Every shipped RTL file must have points, except in the unit scope the
-    # files that only the slice builds
+    # Every shipped RTL file must have points and meet both targets, except
+    # in the unit scope the files that only the slice builds. A package that
+    # holds only types and constants has no points.
     shipped = set()
     for listing in ("bgw.f", "bgw_collar.f"):
         for entry in (ROOT / "rtl" / listing).read_text().split():
-            if entry.endswith(".sv") and not entry.endswith("_pkg.sv"):
+            if entry.endswith(".sv"):
                 shipped.add(Path(entry).name)
-    unmeasured = sorted(shipped - set(files))
+    unmeasured = sorted(name for name in shipped - set(files) if not name.endswith("_pkg.sv"))
     slice_scope = args.scope == "slice"
+    skipped = set() if slice_scope else SLICE_ONLY_FILES
 
     def percent(hit, total):
         return 100.0 * hit / total if total else 100.0
@@ -276,15 +279,26 @@ def report(args):
           f"{total[2]:13d} {total[3]:6d} {branch_pct:6.1f}")
     print(f"({excluded_points} points excluded by {args.exclusions.name})")
 
-    if args.files:
-        print()
-        for name in sorted(files):
-            row = files[name]
-            print(f"  {name:28s} lines {row[0]:5d}/{row[1]:<5d} branches {row[2]:5d}/{row[3]:<5d}")
-
+    # Each file against the targets
     problems = []
+    print()
+    print(f"{'File':30s} {'Lines hit':>10s} {'of':>6s} {'%':>6s} "
+          f"{'Branches hit':>13s} {'of':>6s} {'%':>6s}")
+    for name in sorted(files):
+        row = files[name]
+        lines = percent(row[0], row[1])
+        branches = percent(row[2], row[3])
+        low = name in shipped and (lines < TARGET_LINES or branches < TARGET_BRANCHES)
+        print(f"{name:30s} {row[0]:10d} {row[1]:6d} {lines:6.1f} "
+              f"{row[2]:13d} {row[3]:6d} {branches:6.1f}{'   <- under target' if low else ''}")
+        if name in shipped and lines < TARGET_LINES:
+            problems.append(f"{name}: line coverage {lines:.1f}% under {TARGET_LINES:.0f}%")
+        if name in shipped and branches < TARGET_BRANCHES:
+            problems.append(f"{name}: branch coverage {branches:.1f}% under "
+                            f"{TARGET_BRANCHES:.0f}%")
+
     for name in unmeasured:
-        if not slice_scope and name in SLICE_ONLY_FILES:
+        if name in skipped:
             print(f"not measured in the unit scope: {name} (built only in the slice)")
         else:
             problems.append(f"no coverage point in {name}")
@@ -340,7 +354,6 @@ def main():
     rep.add_argument("merged", type=Path)
     rep.add_argument("--exclusions", type=Path,
                      default=Path(__file__).resolve().parent / "exclusions.txt")
-    rep.add_argument("--files", action="store_true", help="also print one line per file")
     rep.add_argument("--scope", choices=("units", "slice"), default="slice",
                      help="units: the suites without the slice harness")
     args = parser.parse_args()

@@ -7,7 +7,12 @@ module tb_slice
   import bgw_pkg::*;
 #(
   parameter int unsigned Depth      = 1,
-  parameter int unsigned ReadLatMax = 2
+  parameter int unsigned ReadLatMax = 2,
+
+  // Groups whose macros sit behind a collar. A group left out has its macro
+  // models and repair chain but no collar, so it returns no report or marker
+  // and must not be tested.
+  parameter logic [NumGroups-1:0] CollarGroups = '1
 ) (
   input  logic                          clk_i,
   input  logic                          rst_ni,
@@ -291,30 +296,40 @@ module tb_slice
         .errors_o        (macro_errors[Macro])
       );
 
-      bgw_collar #(
-        .Group      (g),
-        .Words      (Words),
-        .Bits       (Bits),
-        .Depth      (Depth),
-        .ReadLat    (ReadLat),
-        .ReadLatMax (ReadLatMax)
-      ) u_collar (
-        .clk_i        (clk_i),
-        .rst_ni       (collar_rst_q[1]),
-        .test_req_i   (test_req),
-        .fail_o       (fail),
-        .func_ce_i    (func_ce),
-        .func_we_i    (func_we),
-        .func_addr_i  (func_addr),
-        .func_wdata_i (func_wdata),
-        .func_rdata_o (func_rdata),
-        .func_hold_o  (func_hold_o[Macro]),
-        .mem_ce_o     (mem_ce),
-        .mem_we_o     (mem_we),
-        .mem_addr_o   (mem_addr),
-        .mem_wdata_o  (mem_wdata),
-        .mem_rdata_i  (mem_rdata)
-      );
+      if (CollarGroups[g]) begin : g_collar
+        bgw_collar #(
+          .Group      (g),
+          .Words      (Words),
+          .Bits       (Bits),
+          .Depth      (Depth),
+          .ReadLat    (ReadLat),
+          .ReadLatMax (ReadLatMax)
+        ) u_collar (
+          .clk_i        (clk_i),
+          .rst_ni       (collar_rst_q[1]),
+          .test_req_i   (test_req),
+          .fail_o       (fail),
+          .func_ce_i    (func_ce),
+          .func_we_i    (func_we),
+          .func_addr_i  (func_addr),
+          .func_wdata_i (func_wdata),
+          .func_rdata_o (func_rdata),
+          .func_hold_o  (func_hold_o[Macro]),
+          .mem_ce_o     (mem_ce),
+          .mem_we_o     (mem_we),
+          .mem_addr_o   (mem_addr),
+          .mem_wdata_o  (mem_wdata),
+          .mem_rdata_i  (mem_rdata)
+        );
+      end else begin : g_no_collar
+        assign fail               = '0;
+        assign func_hold_o[Macro] = 1'b0;
+        assign func_rdata         = '0;
+        assign mem_ce             = 1'b0;
+        assign mem_we             = 1'b0;
+        assign mem_addr           = '0;
+        assign mem_wdata          = '0;
+      end
 
       bgw_sram_model #(
         .Words   (Words),
