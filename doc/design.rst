@@ -228,13 +228,17 @@ Cover point                    Bound into          Event
 4.3 Running coverage
 --------------------
 
-``make coverage`` builds one model for each toplevel and parameter set of the
-unit suites, which are every suite except those on the slice harness, runs
-them in parallel, and then merges the results. It fails on a failed suite, a
-missing result or coverage file, a figure under its target, a shipped RTL file
-without coverage points, an exclusion rule that matches nothing and a cover
-point not hit. ``make coverage-slice`` does the same over every suite, the
-slice suites included.
+``make coverage`` builds one model for each toplevel and parameter set of its
+suites, runs them in parallel, and then merges the results. Its suites are the
+unit suites and three suites on the slice harness: ``tap_tb``,
+``tap_reset_tb`` and ``review_d1``, the review tests on the depth-1 slice
+model. It fails on a failed suite, a missing result or coverage file, an RTL
+file of either file list under the line or the branch target, a file without
+coverage points (a package of types and constants has none), an exclusion rule
+that matches nothing and a cover point not hit. ``make coverage-slice`` does
+the same over every suite, and ``make coverage-units`` over the unit suites
+alone, whose report lists the files and cover points built only in the slice
+as not measured.
 The results are written under ``build/coverage/``, as listed below.
 
 =====================  ========================================================
@@ -247,14 +251,14 @@ File                   Contents
 ``annotated/``         Sources annotated with the counts of their points
 =====================  ========================================================
 
-The unit suites run on their models in seconds to minutes, and ``make ci``
-runs ``make coverage``. The slice model builds in about 20 minutes on a loaded
-machine, but its first runs simulated about 25 core cycles a second, far below
-the simulator, so the slice suites have not completed under Verilator and
-``make coverage-slice`` has not passed. Because of that the unit scope leaves
-out the files built only in the slice (``bgw_top.sv``, ``bgw_tap.sv`` and
-``bgw_rst_sync.sv``) and the cover points of ``bgw_cover_tap.sv`` and
-``bgw_cover_top.sv``, and its report lists each of them as not measured.
+The slice model of ``make coverage`` places collars on groups 0 to 4 only
+(``COV_COLLAR_GROUPS`` in ``dv/coverage/coverage.mk``), and the other groups
+keep their macro models and repair chains, so its suites must test groups 0 to
+4 only. Verilator writes the code of each collar instance separately, and one
+collar's fail-reduction tree costs about 175 us a cycle without optimization,
+so the whole slice gives about 730 MB of C++ and simulates below 20 cycles a
+second. ``make coverage-slice`` builds the slice models with collars on all 17
+groups.
 
 4.4 Start state
 ---------------
