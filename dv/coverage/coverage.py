@@ -84,6 +84,12 @@ def expand(spec):
     return lines
 
 
+def structural(path):
+    """True for a source without processes, functions or ?: outside comments."""
+    text = re.sub(r"//[^\n]*|/\*.*?\*/", "", Path(path).read_text(), flags=re.S)
+    return re.search(r"\b(always\w*|initial|function|task)\b|\?", text) is None
+
+
 def unit_of(name):
     for unit, prefixes in UNITS:
         if name.startswith(prefixes):
@@ -251,14 +257,19 @@ def report(args):
             row[3] += 1
 
     # Every shipped RTL file must have points and meet both targets, except
-    # in the unit scope the files that only the slice builds. A package that
-    # holds only types and constants has no points.
+    # in the unit scope the files that only the slice builds. A file of
+    # instances, continuous assignments and types alone has no points.
     shipped = set()
     for listing in ("bgw.f", "bgw_collar.f"):
         for entry in (ROOT / "rtl" / listing).read_text().split():
             if entry.endswith(".sv"):
                 shipped.add(Path(entry).name)
-    unmeasured = sorted(name for name in shipped - set(files) if not name.endswith("_pkg.sv"))
+    unmeasured = []
+    for name in sorted(shipped - set(files)):
+        if structural(ROOT / "rtl" / name):
+            print(f"no procedural code, so no points: {name}")
+        else:
+            unmeasured.append(name)
     slice_scope = args.scope == "slice"
     skipped = set() if slice_scope else SLICE_ONLY_FILES
 
