@@ -230,9 +230,9 @@ Cover point                    Bound into          Event
 
 ``make coverage`` builds one model for each toplevel and parameter set of its
 suites, runs them in parallel, and then merges the results. Its suites are the
-unit suites and three suites on the slice harness: ``tap_tb``,
-``tap_reset_tb`` and ``review_d1``, the review tests on the depth-1 slice
-model. It fails on a failed suite, a missing result or coverage file, an RTL
+unit suites and four suites on the slice harness: ``tap_tb``,
+``tap_reset_tb``, ``repair_err_tb`` and ``review_d1``, the review tests on the
+depth-1 slice model. It fails on a failed suite, a missing result or coverage file, an RTL
 file of either file list under the line or the branch target, a file without
 coverage points (a package of types and constants has none), an exclusion rule
 that matches nothing and a cover point not hit. ``make coverage-slice`` does

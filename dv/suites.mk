@@ -96,5 +96,6 @@ $(eval $(call suite,abort_d3,tb_slice,test_top_abort,$(SLICE) -GDepth=3))
 COV_EXTRA_SUITES := review_d1
 $(eval $(call cov_suite,review_d1,tb_slice,test_top_review,$(SLICE) -GDepth=1))
 
-# Slice suites of make coverage, the longest first
-COV_SLICE_SUITES := tap_reset_tb tap_tb review_d1
+# Slice suites of make coverage, the longest first. repair_err_tb holds the
+# core reset in mid-shift of a repair chain.
+COV_SLICE_SUITES := tap_reset_tb tap_tb review_d1 repair_err_tb

@@ -94,7 +94,7 @@ then the following targets side by side:
   `dv/mutants/mutants.tsv`, each applied to a copy of the RTL;
 - `make formal`: the SymbiYosys proofs of `formal/`;
 - `make coverage`: line and branch coverage under Verilator of the unit
-  suites and of the TAP and review suites on the slice, with the cover points
+  suites and of the TAP, review and repair-error suites on the slice, with the cover points
   of the test plan (`doc/design.rst`, section 4).
 
 Outside CI run `make synth` (synthesis of the top, the units and the collars),
@@ -209,7 +209,7 @@ Each open point is listed with its reason.
 
 | Issue | Reason and state |
 |---|---|
-| Coverage on a reduced slice | The Verilator slice model of `make coverage` places collars on groups 0 to 4 only, because Verilator writes separate code for each of the 136 collars (about 730 MB of C++) and the whole slice ran at below 20 cycles a second. Its suites (`tap_tb`, `tap_reset_tb`, `review_d1`) test groups 0 to 4 only. With -O1 the model took 20 minutes to build on a loaded machine and ran at about 150 to 200 cycles a second, so `make coverage` does not fit the 10 minutes that CI allows it. No full `make coverage` run has completed, so the coverage table above still gives the unit suites alone. `make coverage-slice` has not been run. |
+| Coverage on a reduced slice | The Verilator slice model of `make coverage` places collars on groups 0 to 4 only, because Verilator writes separate code for each of the 136 collars (about 730 MB of C++) and the whole slice ran at below 20 cycles a second. Its suites (`tap_tb`, `tap_reset_tb`, `repair_err_tb`, `review_d1`) test groups 0 to 4 only. With -O1 the model took 20 minutes to build on a loaded machine and ran at about 150 to 200 cycles a second, so `make coverage` does not fit the 10 minutes that CI allows it. No full `make coverage` run has completed, so the coverage table above still gives the unit suites alone. `make coverage-slice` has not been run. |
 | CI time | The last full `.ci/run` from a clean clone took 42 min 13 s, above the 30-minute aim, while synthesis and gate-level runs shared the machine. It failed on three slips, each fixed and its targets rerun alone: the functional-traffic suites matched no test (their filter), the collection proof's random test had no random-start part, so four later suites never started, and mutant M04 had no verdict within 1,200 s. No second full run was made. |
 | Soft repair without retest after an abort | A retest already prepared or running when the first ABORT is taken is aborted, so its soft repair is not retested. Retests owed but not prepared still run before BUSY falls. The macros show `ABORTED`. A second ABORT drops the retests still owed, except one that a merge still pending at that moment queues afterwards, which then runs. The specification states both. |
 | APB transfer across a core reset | A transfer that is open when a core reset ends is performed after the reset. The specification states this. |
