@@ -209,7 +209,7 @@ Each open point is listed with its reason.
 
 | Issue | Reason and state |
 |---|---|
-| Coverage on a reduced slice | The Verilator slice model of `make coverage` places collars on groups 0 to 4 only, because Verilator writes separate code for each of the 136 collars (about 730 MB of C++) and the whole slice ran at below 20 cycles a second. Its suites (`tap_tb`, `tap_reset_tb`, `repair_err_tb`, `review_d1`) test groups 0 to 4 only. With -O1 the model took 1,205 s to build on a loaded machine and ran at about 150 to 200 cycles a second, and `cov-tap_reset_tb` alone took 1,831 s. `make coverage` at `COV_JOBS=3` took 41 min 49 s with the model already built, far above the 10 minutes that CI allows it. In that run and `cov-repair_err_tb` `bgw_tap.sv` and `bgw_rst_sync.sv` reached 100% of lines and branches, but `c_tap_logic_reset_pending`, `c_tap_after_tap_reset` and `c_tap_reset_core_access` were not hit, and `bgw_pkg.sv` stayed under both targets because the case arms of `bg_bit` count zero although the function runs. `make coverage` therefore fails. `make coverage-slice` has not been run. |
+| Coverage on a reduced slice | The Verilator slice model of `make coverage` places collars on groups 0 to 4 only, because Verilator writes separate code for each of the 136 collars (about 730 MB of C++) and the whole slice ran at below 20 cycles a second. Its suites (`tap_tb`, `tap_reset_tb`, `repair_err_tb`, `review_d1`) test groups 0 to 4 only. With -O1 the model took 1,205 s to build on a loaded machine and ran at about 150 to 200 cycles a second, and `cov-tap_reset_tb` alone took 1,831 s. `make coverage` at `COV_JOBS=3` took 41 min 49 s with the model already built, far above the 10 minutes that CI allows it. Over that run and `cov-repair_err_tb`, `bgw_tap.sv` and `bgw_rst_sync.sv` reached 100% of lines and branches, but `c_tap_logic_reset_pending`, `c_tap_after_tap_reset` and `c_tap_reset_core_access` were not hit, and `bgw_pkg.sv` stayed under both targets because the case arms of `bg_bit` count zero although the function runs. `make coverage` therefore fails. `make coverage-slice` has not been run. |
 | CI time | The last full `.ci/run` from a clean clone took 42 min 13 s, above the 30-minute aim, while synthesis and gate-level runs shared the machine. It failed on three slips, each fixed and its targets rerun alone: the functional-traffic suites matched no test (their filter), the collection proof's random test had no random-start part, so four later suites never started, and mutant M04 had no verdict within 1,200 s. No second full run was made. |
 | Soft repair without retest after an abort | A retest already prepared or running when the first ABORT is taken is aborted, so its soft repair is not retested. Retests owed but not prepared still run before BUSY falls. The macros show `ABORTED`. A second ABORT drops the retests still owed, except one that a merge still pending at that moment queues afterwards, which then runs. The specification states both. |
 | APB transfer across a core reset | A transfer that is open when a core reset ends is performed after the reset. The specification states this. |
