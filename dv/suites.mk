@@ -87,3 +87,13 @@ $(eval $(call suite,formal_collect,bgw_collect_check,unit.test_formal_props,$(CU
 
 # Core side of the TAP crossing on its own
 $(eval $(call suite,tap_core_unit,bgw_tap_core,unit.test_tap_core_unit,))
+
+# Coverage only: the review tests on the depth-1 slice model, which the
+# coverage run builds for the TAP suites, so that no second slice model is
+# built
+COV_EXTRA_SUITES := review_d1
+$(eval $(call cov_suite,review_d1,tb_slice,test_top_review,$(SLICE) -GDepth=1))
+
+# Slice suites of make coverage, the longest first. repair_err_tb holds the
+# core reset in mid-shift of a repair chain.
+COV_SLICE_SUITES := tap_reset_tb tap_tb review_d1 repair_err_tb

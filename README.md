@@ -297,7 +297,7 @@ Each open point is listed with its reason.
 
 | Issue | Reason and state |
 |---|---|
-| Coverage of the slice not measured | Verilator built the slice model but ran it at about 25 core cycles a second, so the slice suites cannot finish under it. `make coverage` therefore measures the unit suites only, and `bgw_top.sv`, `bgw_tap.sv`, `bgw_rst_sync.sv` and the 15 cover points of the TAP instructions, the resets alone and the aborted outcome (`dv/tb/bgw_cover_tap.sv`, `bgw_cover_top.sv`) are not measured. `make coverage-slice` has not passed. |
+| Coverage of the slice | The top scope of the coverage run (`make coverage-top`) is not met and stays outside CI, where `make coverage` measures the unit scope. The Verilator slice model of `make coverage-top` places collars on groups 0 to 4 only, because Verilator writes separate code for each of the 136 collars (about 730 MB of C++) and the whole slice ran at below 20 cycles a second. Its suites (`tap_tb`, `tap_reset_tb`, `repair_err_tb`, `review_d1`) test groups 0 to 4 only. With -O1 the model took 1,205 s to build on a loaded machine and ran at about 150 to 200 cycles a second, and `cov-tap_reset_tb` alone took 1,831 s. `make coverage-top` at `COV_JOBS=3` took 41 min 49 s with the model already built, far above the 10 minutes that the CI time allows it. Over that run and `cov-repair_err_tb`, `bgw_tap.sv` and `bgw_rst_sync.sv` reached 100% of lines and branches, but `c_tap_logic_reset_pending`, `c_tap_after_tap_reset` and `c_tap_reset_core_access` were not hit, and `bgw_pkg.sv` stayed under both targets because the case arms of `bg_bit` count zero although the function runs. `make coverage-top` therefore fails. `make coverage-slice` has not been run, and with the logic test subsystem's suites in the suite list it would need their coverage rules too. This was the second attempt at the slice's coverage. |
 | CI time | The last full `.ci/run` from a clean clone took 42 min 13 s, above the 30-minute aim, while synthesis and gate-level runs shared the machine. It failed on three slips, each fixed and its targets rerun alone: the functional-traffic suites matched no test (their filter), the collection proof's random test had no random-start part, so four later suites never started, and mutant M04 had no verdict within 1,200 s. No second full run was made. |
 | Soft repair without retest after an abort | A retest already prepared or running when the first ABORT is taken is aborted, so its soft repair is not retested. Retests owed but not prepared still run before BUSY falls. The macros show `ABORTED`. A second ABORT drops the retests still owed, except one that a merge still pending at that moment queues afterwards, which then runs. The specification states both. |
 | APB transfer across a core reset | A transfer that is open when a core reset ends is performed after the reset. The specification states this. |
