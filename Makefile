@@ -17,6 +17,7 @@ include tools/synth.mk
 include tools/synth_lbist.mk
 include tools/equiv.mk
 include tools/gate.mk
+include tools/gate_lbist.mk
 include tools/pnr.mk
 include formal/formal.mk
 include formal/lbist_formal.mk
@@ -149,7 +150,7 @@ GATE_SLICE := $(RTL_DIR)/bgw_pkg.sv $(CURDIR)/dv/tb/fakeram_256x128.sv $(SLICE_T
 
 .PHONY: gate gate-top gate-march gate-collar
 
-gate: gate-top gate-march gate-collar
+gate: gate-top gate-march gate-collar gate-lbist
 
 gate-top:
 	@test -f $(GATE_TOP_NETLIST) || (echo "no $(GATE_TOP_NETLIST), run make synth-top"; exit 1)
