@@ -289,6 +289,8 @@ from the reference model `dv/model/lbist_model.py` and the GF(2) encoder
 | Formal proofs, clock controller | `make formal-lbist` | 13 properties proved (abc pdr) |
 | Line and branch coverage under Verilator | `make coverage-lbist` | 100% of lines and branches in every file of the subsystem that has any, 89 of 89 cover points |
 | Synthesis at 600 MHz, ASAP7 slow corner, ideal clocks | `make synth-lbist` | 6,466 cells, 1,188 registers, 893.7 um2; slack +116.5 ps on the core clock, +475.7 ps on the scan clock in LBIST mode (chain input path), +7,240 ps on the tester clock, +3,904 ps on TCK |
+| Synthesized netlist from X, every control output known in reset and in the 200 cycles after it | `make gate-lbist-reset` | pass |
+| LBIST tests on the synthesized netlist, zero delay | `make gate-lbist-run`, and with `GATE_LBIST_MODULE` and `GATE_LBIST_TESTS` for the other test modules | 2 of 2 by default; 59 of 59 tests of `tb_lbist` that fit the netlist's parameters when run once each (the boot suites need other parameters) |
 | Layout of the whole top at WC and BC, 1,667 ps core, 10 ns tester clock, 20 ns TCK | `make pnr-lbist` | 7,571 cells, 1,076.5 um2, setup +510.2 ps and hold +69.7 ps at WC, setup +591.6 ps and hold +17.4 ps at BC, no router DRC violation, no unrouted net, routed netlist proved equal to the RTL |
 
 ## Known issues
