@@ -30,15 +30,18 @@ after a start is accepted through the cycle in which its marker is on
 --------------------
 
 Each collection unit has two banks, each free, pending, open or frozen.
-``spares_valid_i`` writes ``spares_i`` into the pending bank if there is one,
-and otherwise makes a free bank pending, clearing its contents. The pending
-bank opens at the marker that closes the open bank, or at once when no bank is
-open. Reports are stored into the open bank. A marker closes the open bank. A
-normal marker freezes it, and an abort marker frees it. ``idle_free_o`` is high
-while a bank is free or pending and no marker is on ``fail_i`` or inside the
-collection pipeline, so the scheduler issues ``Prepare`` for a session only
-then. ``bank_valid_o`` is high while a frozen bank waits, the
-oldest first, and ``bank_release_i`` frees it.
+``spares_valid_i`` makes a free bank pending, clears its contents and writes
+``spares_i`` into it. The pending bank opens at the marker that closes the open
+bank, or at once when no bank is open. Reports are stored into the open bank.
+A marker closes the open bank. A normal marker freezes it, and an abort marker
+frees it. ``bank_valid_o`` is high while a frozen bank waits, the oldest first,
+and ``bank_release_i`` frees it.
+
+``idle_free_o`` is decoded from the bank state registers alone, high while a
+bank is free and no bank is pending. Only a spares write ends that state, so
+the flag stays high until the write arrives, also while a marker is on its way
+through the collection pipeline. The scheduler issues ``Prepare`` for a session
+only while ``idle_free_o`` is high on all eight slots.
 
 1.3 Analysis result
 -------------------
@@ -63,14 +66,29 @@ Command      Action
              entries, set the image valid, shift and update every chain
 ``Prepare``  Shift and update the group's chain if it is out of step, then
              write ``ar``, ``ac`` and the macro number of each slot into
-             collection, all eight in one cycle in which every slot's
-             ``idle_free_o`` is high
+             collection, all eight in the cycle after one in which every
+             slot's ``idle_free_o`` is high
 ``Merge``    Take the eight analysis results of the group, record each
              outcome, and with ``cmd_apply_i`` place new spares into the next
              free slots and shift and update the chain if a spare was added
 ``Program``  Append every enabled, unfused slot to the fuse store
 ``Abort``    Record the outcome ``ABORTED`` for the group's eight macros
 ===========  ===============================================================
+
+``spares_valid_o`` is a register output, and ``done_o`` of ``Prepare`` follows
+the spares write by one cycle, so a session is never started before its spares
+are in collection. Both sides of the spares handshake leave their unit from a
+register, and no path of the handshake crosses more than one unit boundary.
+The assertions of ``bgw_top`` on the handshake are listed below.
+
+==============================  ================================================
+Assertion                       Property
+==============================  ================================================
+``a_spares_all_slots``          The spares write goes to all eight slots or to
+                                none
+``a_spares_into_free_banks``    Every slot's ``idle_free_o`` is high in the
+                                cycle of the write and in the cycle before it
+==============================  ================================================
 
 ``status_o.new_spares`` reports that ``Merge`` added a spare,
 ``status_o.irreparable`` that a macro of the group ended irreparable and

@@ -96,12 +96,6 @@ set abort_link    800
 set busy_link     800
 set ready_link    500
 
-# A marker on fail_i clears idle_free_o in the same cycle, and spares_valid_o
-# of the repair unit follows every slot's idle_free_o, so these two links come
-# after the link from the collars, late in the cycle
-set free_link     850
-set spares_link   1100
-
 set bank_link     800
 set child_link    920
 
@@ -120,10 +114,9 @@ switch -- $design {
                 [get_ports {prdata_o* pready_o pslverr_o irq_o bisr_done_o bisr_pass_o}] \
                 $block_max $block_min
     link_inputs  [get_ports {tap_req_i* start_ready_i test_req_i* eos_i*
-                             eos_abort_i* rep_done_i rep_status_i* image_valid_i win_ack_i
-                             win_rdata_i*}] $registered
+                             eos_abort_i* idle_free_i* rep_done_i rep_status_i* image_valid_i
+                             win_ack_i win_rdata_i*}] $registered
     link_inputs  [get_ports fail_i*] $across_slice
-    link_inputs  [get_ports idle_free_i*] $free_link
     link_inputs  [get_ports march_busy_i] $busy_link
     link_inputs  [get_ports rep_cmd_ready_i] $ready_link
     link_outputs [get_ports {tap_rsp_o* tap_status_o* prog_o* last_elem_o* bg_mask_o*
@@ -143,10 +136,8 @@ switch -- $design {
 
   bgw_collect {
     link_inputs  [get_ports fail_i*] $across_slice
-    link_inputs  [get_ports {spares_i* bank_release_i}] $registered
-    link_inputs  [get_ports spares_valid_i] $spares_link
-    link_outputs [get_ports {eos_o eos_abort_o bank_valid_o}] $registered
-    link_outputs [get_ports idle_free_o] $free_link
+    link_inputs  [get_ports {spares_valid_i spares_i* bank_release_i}] $registered
+    link_outputs [get_ports {idle_free_o eos_o eos_abort_o bank_valid_o}] $registered
     link_outputs [get_ports {bank_hdr_o* bank_parent_o*}] $bank_link
     link_outputs [get_ports bank_child_o*] $child_link
   }
@@ -163,14 +154,12 @@ switch -- $design {
                 [get_ports {rep_sdi_o rep_shift_o* rep_update_o* fuse_rd_req_o fuse_rd_addr_o*
                             fuse_pg_req_o fuse_pg_addr_o* fuse_pg_data_o*}] \
                 $block_max $block_min
-    link_inputs  [get_ports {cmd_valid_i cmd_i* cmd_group_i* cmd_apply_i
+    link_inputs  [get_ports {cmd_valid_i cmd_i* cmd_group_i* cmd_apply_i spares_ready_i*
                              result_valid_i* result_i* win_req_i win_macro_i* win_word_i*}] \
                  $registered
-    link_outputs [get_ports {done_o status_o* image_valid_o spares_o* result_ready_o*
-                             win_ack_o win_rdata_o*}] $registered
-    link_inputs  [get_ports spares_ready_i*] $free_link
+    link_outputs [get_ports {done_o status_o* image_valid_o spares_valid_o* spares_o*
+                             result_ready_o* win_ack_o win_rdata_o*}] $registered
     link_outputs [get_ports cmd_ready_o] $ready_link
-    link_outputs [get_ports spares_valid_o*] $spares_link
   }
 
   bgw_tap {

@@ -130,14 +130,12 @@ module bgw_collect
   assign lookup_idx = lookup_idx_q;
   assign lookup_fwd = b_valid_q && has_open && !b_eos_q;
 
-  // Spares of the lookup bank as the update stage will see them
+  // Spares of the lookup bank, written before the bank opened
   logic [SpareCntW-1:0] lookup_ar;
   logic [SpareCntW-1:0] lookup_ac;
-  logic                 lookup_spares_write;
 
-  assign lookup_spares_write = spares_valid_i && has_pending && (pending_idx == lookup_idx);
-  assign lookup_ar = lookup_spares_write ? spares_i.ar : hdr_q[lookup_idx].spares.ar;
-  assign lookup_ac = lookup_spares_write ? spares_i.ac : hdr_q[lookup_idx].spares.ac;
+  assign lookup_ar = hdr_q[lookup_idx].spares.ar;
+  assign lookup_ac = hdr_q[lookup_idx].spares.ac;
 
   always_comb begin
     for (int k = 0; k < ReportIos; k++) begin
@@ -577,9 +575,6 @@ module bgw_collect
       end
 
       // Spares of the next session; a bank taken from free starts empty
-      if (spares_valid_i && has_pending) begin
-        hdr_q[pending_idx].spares <= spares_i;
-      end
       if (make_pending) begin
         hdr_q[free_idx]         <= '0;
         hdr_q[free_idx].spares  <= spares_i;
@@ -596,7 +591,6 @@ module bgw_collect
   // ---------------------------------------------------------------------------
   logic eos_q;
   logic eos_abort_q;
-  logic marker_in_flight;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -608,14 +602,14 @@ module bgw_collect
     end
   end
 
-  assign eos_o            = eos_q;
-  assign eos_abort_o      = eos_abort_q;
-  // A marker on its way to the update stage will open the pending bank, so the
-  // next spares are held off until it has arrived.
-  assign marker_in_flight = fail_i.eos || report_q.eos || b_eos_q;
-  assign idle_free_o      = |(bank_free | bank_pending) && !marker_in_flight;
-  assign bank_valid_o     = |bank_frozen;
-  assign bank_hdr_o       = hdr_q[present_idx];
+  assign eos_o        = eos_q;
+  assign eos_abort_o  = eos_abort_q;
+  // The offer is decoded from the bank state alone, for the repair unit to
+  // register its write on. Only that write ends it, which keeps it good when
+  // the write arrives a cycle later, also with a marker in flight.
+  assign idle_free_o  = (|bank_free) && !has_pending;
+  assign bank_valid_o = |bank_frozen;
+  assign bank_hdr_o   = hdr_q[present_idx];
 
   always_comb begin
     for (int j = 0; j < Np; j++) begin
@@ -760,6 +754,7 @@ module bgw_collect
   `BGW_ASSERT(NoChildOnMustLine, &children_uncommitted, clk_i, rst_ni)
   `BGW_ASSERT(MustWithinSpares, &must_within_spares, clk_i, rst_ni)
   `BGW_ASSERT(SparesOnlyWhenIdle, spares_valid_i |-> idle_free_o, clk_i, rst_ni)
+  `BGW_ASSERT(IdleFreeHeld, (idle_free_o && !spares_valid_i) |=> idle_free_o, clk_i, rst_ni)
   `BGW_ASSERT(ReleaseOnlyWhenValid, bank_release_i |-> bank_valid_o, clk_i, rst_ni)
   `BGW_ASSERT(AbortOnlyWithEos, eos_abort_o |-> eos_o, clk_i, rst_ni)
   `BGW_ASSERT(BankStable, bank_held |-> $stable(bank_shown), clk_i, rst_ni)

@@ -285,6 +285,7 @@ module bgw_repair
   bgw_rep_status_t                   status_q;
   logic                              added_q;
   bgw_spares_t     [   NumSlots-1:0] spares_q;
+  logic            [   NumSlots-1:0] spares_valid_q;
   logic            [   NumSlots-1:0] result_ready_q;
   logic            [(1<<GroupW)-1:0] in_step_padded;
 
@@ -401,12 +402,14 @@ module bgw_repair
       load_start_q   <= 1'b0;
       prog_start_q   <= 1'b0;
       spares_q       <= '0;
+      spares_valid_q <= '0;
       result_ready_q <= '0;
     end else begin
       done_q         <= 1'b0;
       chain_start_q  <= 1'b0;
       load_start_q   <= 1'b0;
       prog_start_q   <= 1'b0;
+      spares_valid_q <= '0;
       result_ready_q <= '0;
 
       unique case (state_q)
@@ -522,10 +525,12 @@ module bgw_repair
           end
         end
 
-        // All eight slots in one cycle in which every bank can take them
+        // All eight slots at once, in the cycle after every bank offered to
+        // take them
         StSpareWrite: begin
           if (&spares_ready_i) begin
-            state_q <= StFinish;
+            spares_valid_q <= '1;
+            state_q        <= StFinish;
           end
         end
 
@@ -603,9 +608,7 @@ module bgw_repair
   assign done_o         = done_q;
   assign status_o       = status_q;
   assign image_valid_o  = image_valid_q;
-  // A marker reaching collection can close the idle bank's chance to take the
-  // spares at any cycle, so the write is qualified by the same cycle's ready.
-  assign spares_valid_o = {NumSlots{(state_q == StSpareWrite) && (&spares_ready_i)}};
+  assign spares_valid_o = spares_valid_q;
   assign spares_o       = spares_q;
   assign result_ready_o = result_ready_q;
 
@@ -641,6 +644,10 @@ module bgw_repair
       (state_q == StSlotMerge && cmd_q == RepCmdMerge) |-> (result.macro == {group_q, slot_q}),
       clk_i, rst_ni)
   `BGW_ASSERT(a_spares_fit, (state_q == StSlotMerge) |-> !merge_overflow, clk_i, rst_ni)
+  `BGW_ASSERT(a_spares_offered, (|spares_valid_o) |-> ((&spares_valid_o) && $past(&spares_ready_i)
+                                && (state_q == StFinish)), clk_i, rst_ni)
+  `BGW_ASSERT(a_prepare_spares_written, (done_o && (cmd_q == RepCmdPrepare) && !status_o.err) |->
+              $past(&spares_valid_o), clk_i, rst_ni)
   `BGW_ASSERT(a_row_prefix, (state_q == StSlotWrite) |-> slots_prefix(row_en), clk_i, rst_ni)
   `BGW_ASSERT(a_io_prefix, (state_q == StSlotWrite) |-> slots_prefix(io_en), clk_i, rst_ni)
   `BGW_ASSERT(a_image_valid_idle_program, prog_start_q |-> image_valid_q, clk_i, rst_ni)

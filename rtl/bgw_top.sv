@@ -293,4 +293,9 @@ module bgw_top
   `BGW_ASSERT_KNOWN(a_irq_known, irq_o, clk_i, rst_core_n)
   `BGW_ASSERT(a_pslverr_with_pready, pslverr_o |-> pready_o, clk_i, rst_core_n)
 
+  // Registered spares handshake
+  `BGW_ASSERT(a_spares_all_slots, (spares_valid == '0) || (spares_valid == '1), clk_i, rst_core_n)
+  `BGW_ASSERT(a_spares_into_free_banks, (|spares_valid) |-> ((&idle_free) && $past(&idle_free)),
+              clk_i, rst_core_n)
+
 endmodule

@@ -187,9 +187,8 @@ Open to free       The update stage holds an abort marker
 Frozen to free     ``bank_release_i`` while the bank is shown
 =================  =========================================================
 
-``spares_valid_i`` while a bank is pending writes the spares of that bank,
-also in the cycle in which it opens. ``spares_valid_i`` with no free or
-pending bank is ignored and flagged by an assertion. A report with
+``spares_valid_i`` while a bank is pending, or while no bank is free, is
+ignored and flagged by an assertion. A report with
 ``valid = 1`` in the marker's cycle is stored into the closing bank before it
 closes. ``ar``, ``ac`` and the macro number are read from the bank that holds
 the report, so reports still in flight after the next session's ``Prepare``
@@ -203,8 +202,9 @@ The outputs are listed below.
 ===================  =======================================================
 Port                 Behavior
 ===================  =======================================================
-``idle_free_o``      High while a bank is free or pending and no marker is
-                     on ``fail_i`` or in the pipeline
+``idle_free_o``      High while a bank is free and no bank is pending,
+                     decoded from the bank state registers alone. Only a
+                     spares write ends this state.
 ``eos_o``            One-cycle pulse per marker, three cycles after it was on
                      ``fail_i``, also when no bank was open
 ``eos_abort_o``      High with ``eos_o`` for an abort marker
@@ -239,6 +239,7 @@ Assertion                  Property
 ``MustWithinSpares``       Committed lines within ``ar`` and ``ac`` unless
                            ``must_overflow``
 ``SparesOnlyWhenIdle``     ``spares_valid_i`` only with ``idle_free_o``
+``IdleFreeHeld``           ``idle_free_o`` stays high until a spares write
 ``ReleaseOnlyWhenValid``   ``bank_release_i`` only with ``bank_valid_o``
 ``AbortOnlyWithEos``       ``eos_abort_o`` only with ``eos_o``
 ``BankStable``             Shown bank stable while held

@@ -81,10 +81,13 @@ Command      Action                                          Cycles
 2.1 Prepare
 -----------
 
-After the chain step, the eight words of the group are read in slot order. For
-each one ``spares_valid_o[s]`` pulses for one cycle with the macro number
-``8g+s``, ``ar = 4 -`` enabled row slots and ``ac = 4 -`` enabled I/O slots. A
-chain error ends the command before any spare is written.
+After the chain step, the eight words of the group are read in slot order,
+and each slot keeps the macro number ``8g+s``, ``ar = 4 -`` enabled row slots
+and ``ac = 4 -`` enabled I/O slots. The unit then waits for a cycle in which
+``spares_ready_i`` is high on all eight slots, and ``spares_valid_o`` is high
+on all eight for one cycle after it. ``spares_valid_o`` comes from a register,
+and ``done_o`` follows one cycle after the write. A chain error ends the
+command before any spare is written.
 
 2.2 Merge and Abort
 -------------------
@@ -207,6 +210,10 @@ Assertion                        Property
 ``a_append_only``                Programming never goes below the append point
 ``a_spares_fit``                 A result never holds more lines than the
                                  free slots of its kind
+``a_spares_offered``             The spares write goes to all eight slots,
+                                 in the cycle after all eight were ready
+``a_prepare_spares_written``     A Prepare without error ends one cycle
+                                 after its spares write
 ``a_row_prefix``                 Enabled row slots form a prefix
 ``a_io_prefix``                  Enabled I/O slots form a prefix
 ``a_result_macro``               The merged result belongs to the slot's macro
