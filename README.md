@@ -243,18 +243,22 @@ its RTL. Slacks are in picoseconds.
 |---|---|---|---|---|---|---|---|
 | `bgw_march` | 1,152 | 136.6 | 79.2 | 17.0 | 216.8 | 33.2 | yes |
 | `bgw_tap` | 993 | 147.4 | 90.7 | 22.8 | 203.0 | 19.5 | yes |
-| `bgw_regs` | 4,471 | 643.4 | 50.0 | 23.2 | 197.5 | 29.8 | yes |
-| `bgw_repair` with the image RAM macro | 5,830 | 2,211.2 | 38.2 | 13.3 | 116.7 | 9.5 | yes |
+| `bgw_regs` | 4,490 | 645.9 | 53.5 | 24.9 | 200.2 | 32.7 | yes |
+| `bgw_repair` with the image RAM macro | 5,978 | 2,222.9 | 57.0 | 24.4 | 212.6 | 19.8 | yes |
 | `bgw_collar`, data, depth 3 | 3,817 | 501.8 | 84.4 | 31.0 | 215.6 | 26.4 | yes |
 | `bgw_collar`, tag, depth 3 | 2,437 | 354.5 | 96.2 | 42.6 | 224.3 | 26.7 | yes |
-| `bgw_collect`, one of eight | 18,305 | 2,398.7 | 15.6 | 65.6 | 41.6 | 33.9 | yes |
+| `bgw_collect`, one of eight | 18,367 | 2,409.3 | 20.3 | 57.0 | 199.9 | 36.3 | yes |
 | `bgw_analyze`, one of eight | 46,960 | 6,237.3 | 31.7 | 48.4 | 204.9 | 29.0 | yes |
 
+The rows of `bgw_regs`, `bgw_repair` and `bgw_collect` were laid out again
+after the spares handshake between collection and the repair unit became
+registered, and the others are from the release's run.
+
 Synthesis of the whole top with the ASAP7 slow-corner RVT libraries at 600 MHz
-(`make synth-top`) gives 462,610 cells, 66,916 of them registers, and meets
-1,667 ps with 5 ps to spare by the synthesis tool's estimate with wires, clock
-tree and port buffers. Its worst path runs in collection's decide stage
-(`b_same_io_q` to `child_io_q`).
+(`make synth-top`) gives 466,710 cells, 66,919 of them registers, and meets
+1,667 ps with 11 ps to spare by the synthesis tool's estimate with wires,
+clock tree and port buffers. Its worst path runs in collection (`lookup_row_q`
+to `b_row_count_q`).
 
 The equivalence checker and the gate-level runs give the results below.
 
@@ -305,7 +309,7 @@ Each open point is listed with its reason.
 | APB transfer across a core reset | A transfer that is open when a core reset ends is performed after the reset. The specification states this. |
 | Random start state and X checks | The random start runs the design in two states, so an X inside it reads as 0 and the design's X assertions cannot fail in the RTL suites. Only the first test of a suite starts from the draw. The four-state start from X is checked on the netlist (`make gate-top`). |
 | TAP domain in slice tests without TCK | A reset takes effect at a clock edge from the random start, and slice tests that keep TCK still leave the TAP domain unreset. The core side then answers a random pending request with an error and performs nothing. |
-| Paths between units | The layout is unit by unit, so the paths between units are timed only by `make synth-top` (+5 ps by the synthesis estimate; before this revision the same estimate gave +4 ps and the netlist timed with ideal clocks before repair showed -404 ps). The three-unit path from a collar marker through collection's `idle_free_o`, the repair unit's `spares_valid_o` and back into collection closes in the unit layouts only with link budgets of 850 ps and 1,100 ps. |
+| Paths between units | The layout is unit by unit, so the paths between units are timed only by `make synth-top` (+11 ps by the synthesis estimate). The same netlist timed with ideal clocks before repair shows -494 ps in the analyzer's search node (release 1.0's netlist showed -404 ps); the change was not looked into. The spares handshake is registered on both sides, so no link budget of the layout SDC crosses more than one unit, and collection's worst layout path is now its bank state to `idle_free_o` (+20.3 ps at WC). |
 | Scheduler time base | `bgw_regs` alone meets 1,667 ps by the synthesis estimate with 2 to 20 ps to spare, and misses by 26 to 117 ps with ideal clocks before repair, on the cycle-count subtraction of `bgw_sched_track`. It routes with +50 ps. |
 | Formal size | The proofs run at Rs = Cs = 2 with collection's inputs cut to 4-bit rows and 3-bit I/Os. The analyzer's optimality, the alignment of reports to operations and a reset after the first cycle are left to simulation. |
 | Gate level | The gate-level run covers one data group. The tag group, TAP access beyond the reset check, fuse programming, boot and abort were not run on the netlist. The long run is driven from a script, because the simulator with cocotb ran the netlist at about 1.4 cycles a second. The whole top netlist is not proved equal as one piece: each unit is, and the top with collection and analysis as black boxes. |
