@@ -31,16 +31,21 @@ SLANG_LINT     := slang -Irtl --error-limit=50
 
 all: lint test elab
 
-# Everything continuous integration runs, side by side. The long targets each
-# keep a job count of their own, so that the tail of one fills the cores that
-# another leaves idle. The top level has one job for each of the eleven
-# recipes below it (mutants has two), so none waits for a slot. With -k every
-# one runs to its end, so a lint or elaboration error is reported with the
-# rest and still fails ci.
+# Everything continuous integration runs, side by side. The proofs, lint,
+# elaboration and the model checks run at normal priority, because a proof
+# that loses its cores to the simulations reaches its time limit and fails.
+# The simulations, mutants and coverage run niced beside them, each target
+# with a job count of its own, and take the cores that the others leave idle.
+# With -k every recipe runs to its end, so every failure is reported and
+# still fails ci.
 ci:
-	$(MAKE) --no-print-directory -k -j13 test mutants coverage coverage-lbist formal \
-	  formal-lbist lint model-check encode-rate elab MUTANT_JOBS=6 MUTANT_JOBS_LBIST=2 \
-	  COV_JOBS=3 FORMAL_JOBS=3
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j6 formal formal-lbist lint elab model-check \
+	  encode-rate FORMAL_JOBS=3 & checks=$$!; \
+	nice -n 10 $(MAKE) --no-print-directory -k -j5 test mutants coverage coverage-lbist \
+	  MUTANT_JOBS=6 MUTANT_JOBS_LBIST=2 COV_JOBS=3 || status=1; \
+	wait $$checks || status=1; \
+	exit $$status
 
 # -----------------------------------------------------------------------------
 # Lint of each shipped file list

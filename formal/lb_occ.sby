@@ -6,7 +6,7 @@ cover
 prove: mode prove
 cover: mode cover
 cover: depth 40
-timeout 300
+timeout 540
 vcd_sim on
 
 [engines]

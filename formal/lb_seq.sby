@@ -7,7 +7,7 @@ prove: mode prove
 prove: depth 4
 cover: mode cover
 cover: depth 40
-timeout 300
+timeout 540
 vcd_sim on
 
 [engines]
