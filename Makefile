@@ -31,20 +31,18 @@ SLANG_LINT     := slang -Irtl --error-limit=50
 
 all: lint test elab
 
-# Everything continuous integration runs, side by side. The proofs, lint,
-# elaboration and the model checks run at normal priority, because a proof
-# that loses its cores to the simulations reaches its time limit and fails.
-# The simulations, mutants and coverage run niced beside them, each target
-# with a job count of its own, and take the cores that the others leave idle.
-# With -k every recipe runs to its end, so every failure is reported and
-# still fails ci.
+# Everything continuous integration runs, in two phases. The proofs, lint,
+# elaboration and the model checks come first, side by side: a proof that
+# shares the cores with the simulations slows by far more than its share and
+# reached its time limit in a full run. The simulations, mutants and coverage
+# follow, each target with a job count of its own. With -k every recipe runs
+# to its end, so every failure is reported and still fails ci.
 ci:
 	@status=0; \
 	$(MAKE) --no-print-directory -k -j6 formal formal-lbist lint elab model-check \
-	  encode-rate FORMAL_JOBS=3 & checks=$$!; \
-	nice -n 10 $(MAKE) --no-print-directory -k -j5 test mutants coverage coverage-lbist \
-	  MUTANT_JOBS=6 MUTANT_JOBS_LBIST=2 COV_JOBS=3 || status=1; \
-	wait $$checks || status=1; \
+	  encode-rate FORMAL_JOBS=3 || status=1; \
+	$(MAKE) --no-print-directory -k -j5 test mutants coverage coverage-lbist \
+	  MUTANT_JOBS=4 MUTANT_JOBS_LBIST=2 COV_JOBS=3 || status=1; \
 	exit $$status
 
 # -----------------------------------------------------------------------------
