@@ -167,22 +167,23 @@ equal to the RTL), `make equiv` (equivalence of each synthesized unit),
 netlists), `make coverage-slice` (coverage of every suite), `make prove-m26`
 and `make prove-lbist-mutants` (equivalence proofs of surviving mutants).
 
-## Release 1.0
+## State of this revision
 
-This revision is release 1.0 of the block. Every feature of the list above is
-in the RTL and tested at the top level. The measured results follow, each
-with the make target that measured it, and the known issues close the page.
-None of the known issues is a data corruption or a hang. The checks that were
-not run, or ran only in part, are stated in the known issues.
+The memory BISR block was released as 1.0 and has since gained a registered
+spares handshake between collection and the repair unit. The logic test
+subsystem is new in this revision. Every feature of both lists above is in
+the RTL and tested at its top level. The measured results follow, each with
+the make target that measured it, and the known issues close the page. None
+of the known issues is a data corruption or a hang. The checks that were not
+run, or ran only in part, are stated in the known issues.
 
 ## Measured results
 
-All figures were measured on the RTL of this revision. The test suites give
-the figures below.
+The test suites give the figures below, on the RTL of this revision.
 
 | Figure | Target | Result |
 |---|---|---|
-| Tests | `make test` | 238 passed, 0 failed, 36 suites, no listed known failure (169 in the last full CI run, the other 69 in a rerun of the suites that run missed, see the known issues) |
+| Tests of the memory BISR | `make test` (suites of `dv/suites.mk`) | 238 passed, 0 failed, 36 suites in release 1.0's full run and rerun. Every slice suite, `collect`, `collect_small`, `repair_unit`, `regs_unit`, `analyze`, `formal_collect` and `formal_signature` passed with the registered spares handshake before the coverage harness's changes to `tb_slice` were merged; the unit suites passed under coverage after the merge; the full CI run of this revision did not finish (see the known issues) |
 | March C- cycles, data group | `make test-slice_d1`, `test-slice_d3` | 10,247 at depth 1, 10,251 at depth 3 (10 x 1,024 + L) |
 | March C- cycles, tag group | `make test-slice_d1`, `test-slice_d3` | 20,487 at depth 1, 20,491 at depth 3 (10 x 2,048 + L) |
 | 14N and programmed algorithms | `make test-slice_d1`, `test-slice_d3` | CYCLES equal to ops + L on the data and the tag group |
@@ -195,8 +196,8 @@ the figures below.
 | Search stopped at a cap of 12 cycles, 400 maps, seed 1 | `make test-analyze_cap` | 148 capped (17 with a repair, 131 irreparable), every repair sound by the exhaustive solver |
 | Abort placements against the run model | `make test-abort_d1`, `test-abort_d3` | 26 at each depth, all pass |
 | Functional reads checked under traffic | `make test-func_d1`, `test-func_d3` and their `_repair` suites | 1.1 to 2.5 million a test, no mismatch, hold window exact on all 136 macros |
-| Mutants | `make mutants` | 29 killed, 1 waived as equivalent with its proof (`dv/mutants/mutants.tsv`); M04 in a rerun after the CI run gave it no verdict within its time limit |
-| CI run from a clean clone with an empty HOME | `.ci/run` | 42 min 13 s on 8 cores, with synthesis, gate-level and equivalence runs on the same machine; that run failed on the three points in the known issues |
+| Mutants (deliberate test bugs) of the memory BISR | `make mutants-bisr` | 29 killed, 1 waived as equivalent with its proof (`dv/mutants/mutants.tsv`), in release 1.0's runs |
+| CI run from a clean clone with an empty HOME | `.ci/run` | not complete for this revision: see the known issue on CI time |
 
 Coverage of the unit suites under Verilator (`make coverage`) gives the
 figures below. Simulation-only blocks, constant functions and the defaults of
@@ -260,7 +261,10 @@ Synthesis of the whole top with the ASAP7 slow-corner RVT libraries at 600 MHz
 clock tree and port buffers. Its worst path runs in collection (`lookup_row_q`
 to `b_row_count_q`).
 
-The equivalence checker and the gate-level runs give the results below.
+The equivalence checker and the gate-level runs give the results below. They
+were run on release 1.0's RTL and not again after the spares handshake
+changed, except the routed-netlist proofs of `bgw_collect`, `bgw_repair` and
+`bgw_regs`, which their new layouts repeated.
 
 | Check | Target | Result |
 |---|---|---|
@@ -304,7 +308,7 @@ Each open point is listed with its reason.
 | Issue | Reason and state |
 |---|---|
 | Coverage of the slice | The top scope of the coverage run (`make coverage-top`) is not met and stays outside CI, where `make coverage` measures the unit scope. The Verilator slice model of `make coverage-top` places collars on groups 0 to 4 only, because Verilator writes separate code for each of the 136 collars (about 730 MB of C++) and the whole slice ran at below 20 cycles a second. Its suites (`tap_tb`, `tap_reset_tb`, `repair_err_tb`, `review_d1`) test groups 0 to 4 only. With -O1 the model took 1,205 s to build on a loaded machine and ran at about 150 to 200 cycles a second, and `cov-tap_reset_tb` alone took 1,831 s. `make coverage-top` at `COV_JOBS=3` took 41 min 49 s with the model already built, far above the 10 minutes that the CI time allows it. Over that run and `cov-repair_err_tb`, `bgw_tap.sv` and `bgw_rst_sync.sv` reached 100% of lines and branches, but `c_tap_logic_reset_pending`, `c_tap_after_tap_reset` and `c_tap_reset_core_access` were not hit, and `bgw_pkg.sv` stayed under both targets because the case arms of `bg_bit` count zero although the function runs. `make coverage-top` therefore fails. `make coverage-slice` has not been run, and with the logic test subsystem's suites in the suite list it would need their coverage rules too. This was the second attempt at the slice's coverage. |
-| CI time | The last full `.ci/run` from a clean clone took 42 min 13 s, above the 30-minute aim, while synthesis and gate-level runs shared the machine. It failed on three slips, each fixed and its targets rerun alone: the functional-traffic suites matched no test (their filter), the collection proof's random test had no random-start part, so four later suites never started, and mutant M04 had no verdict within 1,200 s. No second full run was made. |
+| CI time | The 30-minute aim is missed, after two attempts in this revision, and no full run of this revision's CI has finished. A full `.ci/run` from a clean clone on this 8-core machine, with every target side by side, was stopped after 33 min with its test and mutant targets unfinished, and its sequencer, clock controller and collection proofs had reached their 300 and 540 s limits. A second, with the proofs at normal priority and the simulations niced, finished the proofs (all but collection's, whose induction step stalled past 540 s at a load near 60 although it takes 110 s alone), the logic test subsystem's mutants, coverage and model checks, and the memory BISR's unit coverage, but after 27 min its first eight slice suites were still running. CI now runs the proofs, lint and checks first and the simulations after them (`make ci`), which has not been run in full. The slice suites alone come to about 180 CPU minutes and the memory BISR's mutants to about 60, so the run cannot reach 30 minutes on 8 cores without fewer or faster slice simulations. |
 | Soft repair without retest after an abort | A retest already prepared or running when the first ABORT is taken is aborted, so its soft repair is not retested. Retests owed but not prepared still run before BUSY falls. The macros show `ABORTED`. A second ABORT drops the retests still owed, except one that a merge still pending at that moment queues afterwards, which then runs. The specification states both. |
 | APB transfer across a core reset | A transfer that is open when a core reset ends is performed after the reset. The specification states this. |
 | Random start state and X checks | The random start runs the design in two states, so an X inside it reads as 0 and the design's X assertions cannot fail in the RTL suites. Only the first test of a suite starts from the draw. The four-state start from X is checked on the netlist (`make gate-top`). |
