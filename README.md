@@ -308,7 +308,7 @@ Each open point is listed with its reason.
 | Issue | Reason and state |
 |---|---|
 | Coverage of the slice | The top scope of the coverage run (`make coverage-top`) is not met and stays outside CI, where `make coverage` measures the unit scope. The Verilator slice model of `make coverage-top` places collars on groups 0 to 4 only, because Verilator writes separate code for each of the 136 collars (about 730 MB of C++) and the whole slice ran at below 20 cycles a second. Its suites (`tap_tb`, `tap_reset_tb`, `repair_err_tb`, `review_d1`) test groups 0 to 4 only. With -O1 the model took 1,205 s to build on a loaded machine and ran at about 150 to 200 cycles a second, and `cov-tap_reset_tb` alone took 1,831 s. `make coverage-top` at `COV_JOBS=3` took 41 min 49 s with the model already built, far above the 10 minutes that the CI time allows it. Over that run and `cov-repair_err_tb`, `bgw_tap.sv` and `bgw_rst_sync.sv` reached 100% of lines and branches, but `c_tap_logic_reset_pending`, `c_tap_after_tap_reset` and `c_tap_reset_core_access` were not hit, and `bgw_pkg.sv` stayed under both targets because the case arms of `bg_bit` count zero although the function runs. `make coverage-top` therefore fails. `make coverage-slice` has not been run, and with the logic test subsystem's suites in the suite list it would need their coverage rules too. This was the second attempt at the slice's coverage. |
-| CI time | The 30-minute aim is missed, after two attempts in this revision, and no full run of this revision's CI has finished. A full `.ci/run` from a clean clone on this 8-core machine, with every target side by side, was stopped after 33 min with its test and mutant targets unfinished, and its sequencer, clock controller and collection proofs had reached their 300 and 540 s limits. A second, with the proofs at normal priority and the simulations niced, finished the proofs (all but collection's, whose induction step stalled past 540 s at a load near 60 although it takes 110 s alone), the logic test subsystem's mutants, coverage and model checks, and the memory BISR's unit coverage, but after 27 min its first eight slice suites were still running. CI now runs the proofs, lint and checks first and the simulations after them (`make ci`), which has not been run in full. The slice suites alone come to about 180 CPU minutes and the memory BISR's mutants to about 60, so the run cannot reach 30 minutes on 8 cores without fewer or faster slice simulations. |
+| CI time | The 30-minute aim is missed, after two attempts in this revision, and no full run of this revision's CI has finished. A full `.ci/run` from a clean clone on this 8-core machine, with every target side by side, was stopped after 33 min with its test and mutant targets unfinished, and its sequencer, clock controller and collection proofs had reached their 300 and 540 s limits. A second, with the proofs at normal priority and the simulations niced, finished the proofs (all but collection's, whose induction step stalled past 540 s at a load near 60 although it takes 110 s alone), the logic test subsystem's mutants, coverage and model checks, and the memory BISR's unit coverage, but after 27 min its first eight slice suites were still running. CI now runs the proofs, lint and checks first and the simulations after them (`make ci`). In a third full run its first phase passed in 4 min 30 s with every proof decided (collection's in 90 s), and its simulation phase was still running when this revision landed. The slice suites alone come to about 180 CPU minutes and the memory BISR's mutants to about 60, so the run cannot reach 30 minutes on 8 cores without fewer or faster slice simulations. |
 | Soft repair without retest after an abort | A retest already prepared or running when the first ABORT is taken is aborted, so its soft repair is not retested. Retests owed but not prepared still run before BUSY falls. The macros show `ABORTED`. A second ABORT drops the retests still owed, except one that a merge still pending at that moment queues afterwards, which then runs. The specification states both. |
 | APB transfer across a core reset | A transfer that is open when a core reset ends is performed after the reset. The specification states this. |
 | Random start state and X checks | The random start runs the design in two states, so an X inside it reads as 0 and the design's X assertions cannot fail in the RTL suites. Only the first test of a suite starts from the draw. The four-state start from X is checked on the netlist (`make gate-top`). |
