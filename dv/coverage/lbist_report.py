@@ -27,6 +27,7 @@ kind ``elsif``).
 """
 
 import argparse
+import importlib.util
 import re
 import sys
 import xml.etree.ElementTree as ET
@@ -35,6 +36,16 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 HERE = Path(__file__).resolve().parent
+
+# The block's coverage report reads the same files the same way. It is loaded
+# by path, because its module name is also that of a Python package.
+_spec = importlib.util.spec_from_file_location("bgw_coverage_report", HERE / "coverage.py")
+_block_report = importlib.util.module_from_spec(_spec)
+_spec.loader.exec_module(_block_report)
+
+read_points = _block_report.read_points
+span = _block_report.expand
+load_known = _block_report.load_known
 
 TARGET_LINES = 90.0
 TARGET_BRANCHES = 90.0
@@ -66,36 +77,6 @@ ERROR_LINE = re.compile(r"^\s*(?:\[\d+\]\s*)?%Error")
 # -----------------------------------------------------------------------------
 # Input files
 # -----------------------------------------------------------------------------
-def read_points(path):
-    """Yield (fields, count) for every point of a Verilator coverage file."""
-    for line in Path(path).read_text(errors="replace").splitlines():
-        if not line.startswith("C '"):
-            continue
-        key, count = line[3:].rsplit("' ", 1)
-        yield dict(FIELD.findall(key)), int(count)
-
-
-def span(text):
-    lines = set()
-    for part in (text or "").split(","):
-        if "-" in part:
-            low, high = part.split("-")
-            lines.update(range(int(low), int(high) + 1))
-        elif part:
-            lines.add(int(part))
-    return lines
-
-
-def load_known(path):
-    known = set()
-    if path.exists():
-        for line in path.read_text().splitlines():
-            line = line.split("#", 1)[0].strip()
-            if line:
-                known.add(line)
-    return known
-
-
 def subsystem_files():
     names = []
     for entry in (ROOT / "rtl" / "bgw_lbist.f").read_text().split():
