@@ -6,7 +6,9 @@
 """Deliberate one-line faults planted in copies of the RTL.
 
 draw  picks lines with shuf from a fixed random source and adds rows to the
-      table; rows already in the table are kept as they are.
+      table; rows already in the table are kept as they are. With --per-unit
+      it draws that many lines from each unit of --units, over both classes,
+      for units that an earlier draw missed.
 run   applies each row of the enabled units to a copy of rtl/ and runs the
       row's test on it. A row whose test fails is killed. A build error or a
       missing results file is reported as such and is never a kill.
@@ -196,9 +198,19 @@ def draw(args):
     rows = read_table()
     taken = {(row["file"], int(row["line"])) for row in rows}
     pool = [c for c in candidate_lines() if (c[1], c[2]) not in taken]
+    if args.units:
+        unknown = sorted(set(args.units) - set(UNITS))
+        if unknown:
+            print(f"no such unit: {' '.join(unknown)}")
+            return 1
+        pool = [c for c in pool if c[0] in args.units]
     picked = []
-    for kind in ("control", "data"):
-        picked += shuf([c for c in pool if c[3] == kind], args.count // 2, args.seed)
+    if args.per_unit:
+        for unit in args.units:
+            picked += shuf([c for c in pool if c[0] == unit], args.per_unit, args.seed)
+    else:
+        for kind in ("control", "data"):
+            picked += shuf([c for c in pool if c[3] == kind], args.count // 2, args.seed)
     next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
     for unit, file, number, kind, text in picked:
         _, suite, test = UNITS[unit]
@@ -210,6 +222,7 @@ def draw(args):
         next_id += 1
     write_table(rows)
     print(f"{len(picked)} rows added, {len(rows)} in the table")
+    return 0
 
 
 def locate(row, lines):
@@ -319,6 +332,8 @@ def main():
     p_draw = sub.add_parser("draw")
     p_draw.add_argument("--count", type=int, default=30)
     p_draw.add_argument("--seed", default="1")
+    p_draw.add_argument("--units", nargs="+")
+    p_draw.add_argument("--per-unit", type=int, default=0)
     p_run = sub.add_parser("run")
     p_run.add_argument("--units", nargs="+", required=True)
     p_run.add_argument("--only", nargs="*")
@@ -333,8 +348,9 @@ def main():
     if args.table == "lbist":
         UNITS = LBIST_UNITS
     if args.command == "draw":
-        draw(args)
-        return 0
+        if args.per_unit and not args.units:
+            parser.error("--per-unit needs --units")
+        return draw(args)
     if args.command == "relocate":
         return relocate(args)
     if args.command == "apply":
