@@ -278,15 +278,19 @@ package bgw_pkg;
     return group == GroupW'(TagGroup);
   endfunction
 
-  // Background bit of one word before the polarity is applied
+  // Background bit of one word before the polarity is applied. The arms assign
+  // and the function returns once, because line coverage counts no arm that
+  // returns from inside the case.
   function automatic logic bg_bit(input bgw_bg_e bg, input logic [RowW-1:0] row,
                                   input logic [MuxW-1:0] mux);
+    logic value;
     unique case (bg)
-      BgSolid:     return 1'b0;
-      BgChecker:   return row[0] ^ mux[0];
-      BgRowStripe: return row[0];
-      default:     return mux[0];
+      BgSolid:     value = 1'b0;
+      BgChecker:   value = row[0] ^ mux[0];
+      BgRowStripe: value = row[0];
+      default:     value = mux[0];
     endcase
+    return value;
   endfunction
 
 endpackage

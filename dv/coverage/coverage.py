@@ -54,6 +54,11 @@ BRANCH_LINE_KINDS = {"case", "elsif"}
 # Built only in the slice harness, whose suites run in the slice scope alone
 SLICE_ONLY_FILES = {"bgw_top.sv", "bgw_tap.sv", "bgw_rst_sync.sv"}
 SLICE_ONLY_COVERS = {"bgw_cover_tap.sv", "bgw_cover_top.sv"}
+# The memory BISR's test plan cover points; the logic test subsystem's file
+# bgw_cover_lbist.sv is checked by its own report, dv/coverage/lbist_report.py
+BLOCK_COVERS = ("bgw_cover_march.sv", "bgw_cover_collar.sv", "bgw_cover_collect.sv",
+                "bgw_cover_analyze.sv", "bgw_cover_fuse_load.sv", "bgw_cover_fuse_prog.sv",
+                "bgw_cover_tap.sv", "bgw_cover_top.sv")
 COVER_FILES = re.compile(r"^bgw_cover_\w+\.sv$")
 
 # Verilator prints a failed immediate or concurrent assertion as an error
@@ -229,6 +234,8 @@ def report(args):
         name = Path(path).name
         kind = fields.get("t")
         if COVER_FILES.match(name):
+            if name not in BLOCK_COVERS:
+                continue
             if kind == "user":
                 covers[f"{name}: {fields.get('o')}"] += count
             elif kind == "covergroup":
@@ -321,7 +328,11 @@ def report(args):
 
     # Test plan cover points, every one must be hit, also one that no model
     # elaborated and so has no counter
-    for path in sorted((ROOT / "dv" / "tb").glob("bgw_cover_*.sv")):
+    for name in BLOCK_COVERS:
+        path = ROOT / "dv" / "tb" / name
+        if not path.exists():
+            problems.append(f"cover file missing: {name}")
+            continue
         text = path.read_text()
         for name in re.findall(r"`BGW_COVER\(\s*(\w+)", text):
             covers.setdefault(f"{path.name}: {name}", 0)
