@@ -328,10 +328,10 @@ def report(args):
 
     # Test plan cover points, every one must be hit, also one that no model
     # elaborated and so has no counter
-    for name in BLOCK_COVERS:
-        path = ROOT / "dv" / "tb" / name
+    for cover_file in BLOCK_COVERS:
+        path = ROOT / "dv" / "tb" / cover_file
         if not path.exists():
-            problems.append(f"cover file missing: {name}")
+            problems.append(f"cover file missing: {cover_file}")
             continue
         text = path.read_text()
         for name in re.findall(r"`BGW_COVER\(\s*(\w+)", text):
