@@ -63,8 +63,16 @@ tester clock. A take can meet the hand-over that follows a tester mode's exit,
 which then moves the multiplexer itself. ``pulse_o`` is registered at edge ``n-1`` for a pulse at edge
 ``n``, and the clock controller ORs it into the core gate's enable without a
 register, so the gate's latch takes it in the low phase before edge ``n``.
-``slice_taken_i`` is ``test_mode_o`` seen in the core domain, and
-``slice_in_reset_i`` is the synchronized slice reset.
+``slice_taken_i`` is ``test_mode_o`` through a two-flop synchronizer without
+reset, because ``test_mode_o`` falls asynchronously with the slice reset and
+must survive a core reset. The two edges that the core reset synchronizer
+holds the core in reset load both flops. ``slice_in_reset_i`` is the
+synchronized slice reset, and it rises at the edge at which
+``slice_taken_i`` falls after a slice reset. The rise of ``slice_taken_i`` is
+also two edges late, which no run sees, because ``test_mode_o`` rises at
+``e0+1`` or ``w+1`` and the earliest ``START`` after either is taken three
+edges later (an ``ABORT`` performed at ``e0``, or a ``MODE`` write of LBIST
+right after a tester mode was entered).
 
 2.3 Sequencer and scan units
 ----------------------------

@@ -172,6 +172,15 @@ through a synchronizer. A run in progress, the quiesce wait included, ends
 with ``ERROR.CODE = SLICE_RESET`` (section 6.4), and a tester mode in
 ``MODE`` returns to functional. The LBIST mode stays.
 
+The core side reads ``test_mode_o`` through a synchronizer of the same depth,
+which the core reset does not clear, so the sequencer and
+``STATUS.TEST_MODE`` follow ``test_mode_o`` two core edges late. A ``START``
+taken at the first or second core edge after ``slice_rst_ni`` falls therefore
+still skips the handshake if the slice was taken, and the run ends with
+``SLICE_RESET``. Through a core reset the synchronizer keeps following
+``test_mode_o``, so a boot run finds a taken slice taken and skips the
+handshake (section 5.1).
+
 A TAP reset alone returns the TAP controller to Test-Logic-Reset. A run or a
 tester mode goes on, and register accesses follow the rules of ``bgw_top``.
 
@@ -397,7 +406,8 @@ Register            Bits    Field
 ``STATUS``          3       ``FAIL``: the last run's MISR differed from ``EXPECT``
 ``STATUS``          4       ``ABORTED``: the last run was aborted
 ``STATUS``          5       ``ERROR``: ``ERROR.CODE`` is not ``NONE``
-``STATUS``          6       ``TEST_MODE``: ``test_mode_o``
+``STATUS``          6       ``TEST_MODE``: ``test_mode_o``, two core edges
+                            late (section 3.2)
 ``STATUS``          7       ``BOOT_DONE``: ``lbist_done_o``
 ``STATUS``          11:8    ``PHASE``: 0 idle, 1 quiesce, 2 hand-over, 3 init,
                             4 first load, 5 settle, 6 capture, 7 settle after

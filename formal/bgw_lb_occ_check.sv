@@ -145,6 +145,7 @@ module bgw_lb_occ_check
   logic sel_q;
   logic func_owner_q;
   logic test_mode_q;
+  logic test_mode_2q;
   logic slice_state_ok_q;
   logic rst_n_q;
   age_t left_age_q;
@@ -172,6 +173,7 @@ module bgw_lb_occ_check
     sel_q            <= tester_sel;
     func_owner_q     <= func_owner;
     test_mode_q      <= test_mode_o;
+    test_mode_2q     <= test_mode_q;
     rst_n_q          <= rst_ni;
     slice_state_ok_q <= slice_live_q;
   end
@@ -239,6 +241,8 @@ module bgw_lb_occ_check
   logic chk_leave_select;
   logic chk_enter;
   logic chk_run_pulse;
+  logic chk_taken_late;
+  logic chk_taken_stale;
 
   // The tester holds test_clk_i low from the fall of tester_se_i for the
   // capture and hand-back (the clock itself is not modelled)
@@ -276,11 +280,17 @@ module bgw_lb_occ_check
   assign chk_run_pulse     = !rst_ni || !slice_live_q || !test_mode_o || tester_mode ||
                              mode_last_tester_q || (core_en == pulse_i);
 
+  // The core sees test_mode_o two edges late through every reset, and sees it
+  // high after its fall only while the slice domain is still in reset
+  assign chk_taken_late = slice_taken == test_mode_2q;
+  assign chk_taken_stale = !slice_taken || test_mode_o || !slice_live_q;
+
 `ifdef FORMAL
   // ---------------------------------------------------------------------------
   // Environment
   // ---------------------------------------------------------------------------
   logic                init_q = 1'b1;
+  logic [         1:0] warm_q = '0;
   logic [CaptureW-1:0] capture_q;
   logic [ SettleW-1:0] settle_q;
   logic                live_q;
@@ -296,6 +306,7 @@ module bgw_lb_occ_check
 
   always_ff @(posedge clk_i) begin
     init_q <= 1'b0;
+    warm_q <= (warm_q == 2'd2) ? warm_q : warm_q + 2'd1;
     capture_q <= capture;
     settle_q <= settle;
     live_q <= rst_ni;
@@ -381,6 +392,10 @@ module bgw_lb_occ_check
   assert property (@(posedge clk_i) init_q || chk_enter);
   RunPulse_A :
   assert property (@(posedge clk_i) init_q || chk_run_pulse);
+  TakenLate_A :
+  assert property (@(posedge clk_i) (warm_q != 2'd2) || chk_taken_late);
+  TakenStale_A :
+  assert property (@(posedge clk_i) (warm_q != 2'd2) || chk_taken_stale);
 
   // Reachability, so the proof is not vacuous
   Burst_C :
@@ -392,6 +407,11 @@ module bgw_lb_occ_check
   cover property (@(posedge clk_i) !init_q && (take_age_q == age_t'(3)) && sel_q);
   RunPulse_C :
   cover property (@(posedge clk_i) !init_q && pulse_i && core_en && test_mode_o);
+  TakenStale_C :
+  cover property (@(posedge clk_i) (warm_q == 2'd2) && slice_taken && !test_mode_o && rst_ni);
+  TakenCoreReset_C :
+  cover property (@(posedge clk_i) (warm_q == 2'd2) && slice_taken && test_mode_o && !rst_n_q &&
+                  rst_ni);
 
   assign checks_o = '0;
   assign errors_o = '0;
@@ -431,6 +451,8 @@ module bgw_lb_occ_check
   `BGW_CHECK(LeaveSelect_A, chk_leave_select)
   `BGW_CHECK(Enter_A, chk_enter)
   `BGW_CHECK(RunPulse_A, chk_run_pulse)
+  `BGW_CHECK(TakenLate_A, chk_taken_late)
+  `BGW_CHECK(TakenStale_A, chk_taken_stale)
 
   `undef BGW_CHECK
 

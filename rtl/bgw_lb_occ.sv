@@ -301,6 +301,26 @@ module bgw_lb_occ
   end
 
   // ---------------------------------------------------------------------------
+  // Taken flag for the core side
+  // ---------------------------------------------------------------------------
+  // test_mode_q falls asynchronously with the slice reset, so the core reads it
+  // through a synchronizer. It has no reset, so that the boot run after a core
+  // reset still finds a taken slice taken, and the two edges for which the core
+  // reset synchronizer holds the core in reset load both of its flops.
+  logic slice_taken;
+
+  bgw_sync #(
+      .Width   (1),
+      .ResetVal(1'b0),
+      .HasReset(1'b0)
+  ) u_sync_taken (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (test_mode_q),
+      .q_o   (slice_taken)
+  );
+
+  // ---------------------------------------------------------------------------
   // Gates and multiplexer
   // ---------------------------------------------------------------------------
   // pulse_i goes to the gate unregistered, because the sequencer already
@@ -333,11 +353,8 @@ module bgw_lb_occ
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
-  // slice_taken_o is not synchronized. test_mode_q changes on clk_i except when
-  // a slice reset clears it, and the core side learns of that case through
-  // slice_in_reset_o.
   assign test_mode_o = test_mode_q;
-  assign slice_taken_o = test_mode_q;
+  assign slice_taken_o = slice_taken;
   assign slice_in_reset_o = slice_in_reset;
   assign burst_busy_o     = (state_q == OccSettle) || (state_q == OccCapture) ||
       (state_q == OccHandback);
@@ -360,6 +377,12 @@ module bgw_lb_occ
   `BGW_ASSERT(a_taken_held, !$fell(test_mode_q), clk_i, slice_rst_n)
   `BGW_ASSERT(a_func_not_returned, !$rose(func_owner_q), clk_i, slice_rst_n)
   `BGW_ASSERT(a_core_reset_keeps_slice, !$past(rst_ni) |-> $stable(slice_state), clk_i, slice_rst_n)
+
+  // Core view of the owner
+  `BGW_ASSERT(a_taken_two_late, slice_taken_o == $past(test_mode_q, 2), clk_i, rst_ni)
+  `BGW_ASSERT(a_stale_taken_ends, slice_taken_o && !test_mode_q |-> ##[1:2] slice_in_reset_o,
+              clk_i, rst_ni)
+
   // A take can meet the release that follows a tester mode's exit, which
   // then moves the select to the core clock before e0+3
   `BGW_ASSERT(a_take_from_idle,

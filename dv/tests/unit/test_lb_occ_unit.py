@@ -112,6 +112,14 @@ class Bench:
             elif self.slice_low[-1][1] is None:
                 self.slice_low[-1][1] = now()
 
+    # The core's copy of test_mode_o moves only with a rising edge of clk_i
+    async def taken_watch(self):
+        taken = self.dut.slice_taken_o
+        while True:
+            await taken.value_change
+            if now() != self.core_rise:
+                self.fail(f"slice_taken_o changed to {level(taken)} between core edges")
+
     def in_slice_reset(self, start, stop):
         for low, high in self.slice_low:
             if start <= (high if high is not None else stop) and low <= stop:
@@ -180,12 +188,14 @@ class Bench:
         cocotb.start_soon(self.slice_watch())
         cocotb.start_soon(self.core_clock())
         cocotb.start_soon(self.scan_monitor())
+        cocotb.start_soon(self.taken_watch())
         await self.at_edge(4)
         await Timer(300, unit="ps")
         dut.rst_ni.value = 1
         dut.slice_rst_ni.value = 1
         await self.at_edge(10)
         assert level(dut.core_rst_no) == 1 and level(dut.slice_in_reset_o) == 0
+        assert level(dut.slice_taken_o) == 0
 
     # Resume just after rising edge n
     async def at_edge(self, edge):
@@ -299,7 +309,7 @@ async def run_handover(dut, shape):
     got = [n - e0 for n in bench.pulses(e0 + 2, bench.edge)]
     assert got == pulses, f"run pulses {got}, want {pulses}"
     assert bench.change_edge("test_mode_o", e0 - 5, e0 + 5, 1) == e0 + 1
-    assert bench.value("slice_taken_o", e0 + 1) == 1
+    assert bench.change_edge("slice_taken_o", e0 - 5, e0 + 8, 1) == e0 + 3
     assert all(bench.value("clk_sel_o", n) == 0 for n in range(e0 - 5, bench.edge))
     assert level(dut.test_mode_o) == 1
     bench.check_clean()
@@ -559,6 +569,7 @@ async def core_reset_untaken(dut):
     dut.mode_i.value = COMP
     await bench.at_edge(w + 8)
     check_functional(bench, first - 4, w + 1)
+    assert all(bench.value("slice_taken_o", n) == 0 for n in range(first - 4, w + 1))
     assert bench.change_edge("test_mode_o", w - 2, w + 5, 1) == w + 1
     assert bench.change_edge("clk_sel_o", w - 2, w + 6, 1) == w + 3
     assert bench.change_edge("tester_en_o", w - 2, w + 6, 1) == w + 4
@@ -658,4 +669,98 @@ async def short_slice_reset_in_entry(dut, delay):
     await bench.edges(2)
     assert bench.tester_pulses == []
     check_functional(bench, start, bench.edge - 1)
+    bench.check_clean()
+
+
+# -----------------------------------------------------------------------------
+# Taken flag of the core side
+# -----------------------------------------------------------------------------
+async def take_by_run(bench):
+    dut = bench.dut
+    dut.mode_i.value = LBIST
+    await bench.edges(3)
+    e0 = bench.edge
+    dut.take_i.value = 1
+    await bench.at_edge(e0 + 1)
+    dut.take_i.value = 0
+    await bench.at_edge(e0 + 6)
+    assert level(dut.test_mode_o) == 1 and level(dut.slice_taken_o) == 1
+    return e0
+
+
+@cocotb.parametrize(offset=[50, 700, 1000, 1600])
+@cocotb.test()
+async def slice_reset_taken_lag(dut, offset):
+    """The core sees the slice untaken at the same edge as it sees the slice
+    reset, the second edge after slice_rst_ni falls."""
+    bench = Bench(dut)
+    await bench.start()
+    await take_by_run(bench)
+    k = bench.edge
+    await Timer(offset, unit="ps")
+    dut.slice_rst_ni.value = 0
+    await bench.edges(5)
+    dut.mode_i.value = FUNC
+    await Timer(300, unit="ps")
+    dut.slice_rst_ni.value = 1
+    await bench.edges(10)
+    assert bench.value("slice_taken_o", k) == 1 and bench.value("slice_taken_o", k + 1) == 1
+    assert bench.change_edge("slice_taken_o", k, bench.edge, 0) == k + 2
+    assert bench.change_edge("slice_in_reset_o", k, bench.edge, 1) == k + 2
+    assert all(bench.value("slice_taken_o", n) == 0 for n in range(k + 2, bench.edge))
+    assert level(dut.test_mode_o) == 0
+    bench.check_clean()
+
+
+@cocotb.parametrize(length=[300, 1200, 5000])
+@cocotb.test()
+async def core_reset_keeps_taken(dut, length):
+    """A taken slice reads as taken at every edge of a core reset and at the
+    first edge after its release, when a boot run would take its START."""
+    bench = Bench(dut)
+    await bench.start()
+    await take_by_run(bench)
+    first = bench.edge
+    await Timer(200, unit="ps")
+    dut.rst_ni.value = 0
+    dut.mode_i.value = FUNC
+    await Timer(length, unit="ps")
+    dut.rst_ni.value = 1
+    while level(dut.core_rst_no) == 0:
+        await bench.edges(1)
+    release = bench.edge
+    await bench.edges(6)
+    assert release - first >= 2, f"core reset released {release - first} edges after it fell"
+    assert all(bench.value("slice_taken_o", n) == 1 for n in range(first, bench.edge))
+    assert all(bench.value("test_mode_o", n) == 1 for n in range(first, bench.edge))
+    bench.check_clean()
+
+
+@cocotb.test()
+async def slice_reset_inside_core_reset(dut):
+    """A slice reset that ends inside a core reset leaves the core seeing an
+    untaken slice from the first edge after the core reset's release."""
+    bench = Bench(dut)
+    await bench.start()
+    await take_by_run(bench)
+    await Timer(200, unit="ps")
+    dut.rst_ni.value = 0
+    dut.mode_i.value = FUNC
+    await bench.edges(2)
+    await Timer(300, unit="ps")
+    dut.slice_rst_ni.value = 0
+    fall = bench.edge
+    await Timer(500, unit="ps")
+    dut.slice_rst_ni.value = 1
+    await bench.edges(1)
+    await Timer(400, unit="ps")
+    dut.rst_ni.value = 1
+    while level(dut.core_rst_no) == 0:
+        await bench.edges(1)
+    release = bench.edge
+    await bench.edges(8)
+    assert release - fall >= 2
+    assert bench.change_edge("slice_taken_o", fall, bench.edge, 0) == fall + 2
+    assert all(bench.value("slice_taken_o", n) == 0 for n in range(fall + 2, bench.edge))
+    check_functional(bench, fall + 1, bench.edge - 1)
     bench.check_clean()
