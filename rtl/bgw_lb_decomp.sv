@@ -123,7 +123,9 @@ module bgw_lb_decomp
 
   `BGW_ASSERT(a_load_shift_excl, !(lfsr_load_i && lfsr_shift_i), scan_clk_i, rst_ni)
   `BGW_ASSERT(a_ctl_lbist_only, (lfsr_load_i || lfsr_shift_i) |-> lbist_mode, scan_clk_i, rst_ni)
-  `BGW_ASSERT(a_step_keeps_state, (lbist_mode && lfsr_shift_i && (lfsr_q != '0)) |=> (lfsr_q != '0),
+  // The step is checked on the value it loads. The scan clock stops through a
+  // core reset, and Verilator applies disable iff only at clock edges.
+  `BGW_ASSERT(a_step_keeps_state, (lbist_mode && lfsr_shift_i && (lfsr_q != '0)) |-> (lfsr_d != '0),
               scan_clk_i, rst_ni)
   `BGW_ASSERT(a_func_inputs_zero, (mode_i == LbModeFunc) |-> (chain_si_o == '0), scan_clk_i, rst_ni)
   `BGW_ASSERT_KNOWN(a_lfsr_known, lfsr_q, scan_clk_i, rst_ni)

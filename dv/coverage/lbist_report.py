@@ -60,15 +60,6 @@ NO_POINTS = {
     "bgw_lb_pshift_pkg.sv": "constant table only",
 }
 
-# Assertion failures that come from Verilator alone. Verilator tests disable
-# iff only at the property's clock edge, so an attempt begun before a core
-# reset ends at the first scan clock edge after it instead of being disabled,
-# and the scan clock is stopped through the reset. The same suites on the
-# simulator report no failure.
-WAIVED = {
-    "a_step_keeps_state": "attempt across a core reset, disable iff sampled only at the scan clock",
-}
-
 BRANCH_LINE_KINDS = {"case", "elsif"}
 FIELD = re.compile(r"\x01(\w+)\x02([^\x01]*)")
 ERROR_LINE = re.compile(r"^\s*(?:\[\d+\]\s*)?%Error")
@@ -183,22 +174,16 @@ def check_suite(folder):
             problems.append(f"{results}: no test ran")
 
     # Assertions, the clock monitor and every other $error of the run
-    waived = defaultdict(int)
     log = folder / "sim.log"
     for line in log.read_text(errors="replace").splitlines() if log.exists() else []:
         if ERROR_LINE.match(line):
             match = re.search(r"assertion (\S+) failed", line)
-            if match and match.group(1) in WAIVED:
-                waived[match.group(1)] += 1
-            elif match and f"assert:{match.group(1)}" in known:
+            if match and f"assert:{match.group(1)}" in known:
                 print(f"known failure: {line.strip()}")
             else:
                 problems.append(line.strip())
     if not (folder / "coverage.dat").exists():
         problems.append(f"{folder / 'coverage.dat'}: no coverage file")
-    for name, count in sorted(waived.items()):
-        print(f"waived: {count} failures of {name} ({WAIVED[name]})")
-
     for problem in problems:
         print(f"ERROR: {problem}")
     seconds = (folder / "run.time").read_text().strip() if (folder / "run.time").exists() else "?"
