@@ -875,3 +875,169 @@ async def register_rules_walk(env):
                 assert tuple(got) == rules.read(offset), f"step {step}: {name} reads {got}"
     assert min(counts.values()) >= 40, f"accesses {counts}"
     assert int(env.dut.test_mode_o.value) == int(rules.taken)
+
+
+# -----------------------------------------------------------------------------
+# Random walk over runs, tester modes and resets
+# -----------------------------------------------------------------------------
+async def walk_exit(env, bench, rng, settle, capture, label):
+    """Scan enable low, then out of the tester mode from APB or the TAP."""
+    if bench.enable_high:
+        await walk_burst(env, bench, rng, settle, capture, f"{label} burst before the exit")
+    bench.driver.park()
+    await env.cycles(12)
+    target = rng.choice((lm.MODE_LBIST, lm.MODE_FUNCTIONAL))
+    if rng.random() < 0.5:
+        await env.write("MODE", target)
+    else:
+        assert await env.tap.write(REG["MODE"], target) == 0, f"{label}: TAP exit refused"
+    bench.mode = target
+    await env.cycles(6)
+
+
+@lbist_test(test_clock=False)
+async def mixed_walk(env):
+    """Runs, tester sessions, exits from either port and resets in a random order."""
+    dut = env.dut
+    await env.tap_init()
+    bench = TesterBench(env)
+    rng = random.Random(0x51A7)
+    settle, capture = 4, 2
+    tester = False
+    runs = 0
+    for step in range(28):
+        action = rng.choice(("run", "run", "tester", "tester", "slice", "core"))
+        label = f"step {step} ({action})"
+
+        if action == "run":
+            if tester:
+                await walk_exit(env, bench, rng, settle, capture, label)
+                tester = False
+            env.model.lfsr = bench.model.lfsr
+            shift = env.max_len if env.model.lfsr is None else rng.randrange(4, env.max_len + 1)
+            chosen = rng.sample(range(lm.NUM_CHAINS), rng.randrange(4))
+            config = RunConfig(seed=rng.getrandbits(64) or 1, patterns=rng.randrange(1, 4),
+                               shift_len=shift, divider=rng.choice((1, 2)),
+                               capture=rng.randrange(1, 5), settle=rng.randrange(2, 6),
+                               mask=sum(1 << chain for chain in chosen))
+            await env.run_and_check(config, label)
+            bench.model.lfsr = env.model.lfsr
+            bench.mask = config.mask
+            bench.model.mask = config.mask
+            settle, capture = config.settle, config.capture
+            runs += 1
+
+        elif action == "tester":
+            if not tester:
+                settle, capture = rng.randrange(16), rng.randrange(8)
+                await bench.configure(settle=settle, capture=capture)
+            new_mode = rng.choice((lm.MODE_COMPRESSED, lm.MODE_BYPASS))
+            if bench.enable_high:
+                await walk_burst(env, bench, rng, settle, capture, f"{label} release")
+            bench.driver.park()
+            await bench.enter(new_mode)
+            tester = True
+            for _ in range(rng.randrange(1, 4)):
+                if new_mode == lm.MODE_COMPRESSED:
+                    if bench.model.lfsr is None:
+                        await random_pattern(bench, rng, label)
+                    else:
+                        await random_pattern(bench, rng, label, update=rng.random() < 0.7)
+                else:
+                    words = [rng.getrandbits(8) for _ in range(rng.randrange(4, 60))]
+                    compare_strobes(*(await bench.bypass(words)), label)
+                await check_cells(bench, label)
+                await walk_burst(env, bench, rng, settle, capture, label)
+
+        elif action == "slice":
+            if bench.enable_high:
+                await walk_burst(env, bench, rng, settle, capture, f"{label} burst")
+            bench.driver.park()
+            await env.slice_reset()
+            tester = False
+            bench.mode = await env.read("MODE")
+            assert bench.mode in (lm.MODE_FUNCTIONAL, lm.MODE_LBIST), f"{label}: MODE {bench.mode}"
+            assert int(dut.test_mode_o.value) == 0, f"{label}: slice still taken"
+
+        else:
+            if bench.enable_high:
+                await walk_burst(env, bench, rng, settle, capture, f"{label} burst")
+            bench.driver.park()
+            taken = int(dut.test_mode_o.value)
+            await env.core_reset()
+            tester = False
+            bench.mode = lm.MODE_FUNCTIONAL
+            bench.model.lfsr = 0
+            bench.mask = bench.model.mask = 0
+            settle, capture = 4, 2
+            bench.settle, bench.capture_count = settle, capture
+            assert int(dut.test_mode_o.value) == taken, f"{label}: core reset moved test_mode_o"
+            assert await read_misr(env) == 0, f"{label}: MISR not cleared"
+    assert runs >= 5, f"only {runs} runs in the walk"
+
+
+# -----------------------------------------------------------------------------
+# MODE in the first cycles of a slice reset
+# -----------------------------------------------------------------------------
+async def slice_reset_after(env, edge, cycles=8):
+    """slice_rst_ni falls in the cycle that ends at ``edge`` and rises ``cycles`` later."""
+    dut = env.dut
+    while env.edge < edge - 1:
+        await FallingEdge(dut.clk_i)
+    dut.slice_rst_ni.value = 0
+    await ClockCycles(dut.clk_i, cycles)
+    await FallingEdge(dut.clk_i)
+    dut.slice_rst_ni.value = 1
+
+
+@lbist_test(test_clock=False)
+async def mode_in_slice_reset_window(env):
+    """From the second edge after slice_rst_ni falls, MODE holds no tester mode.
+
+    A slice reset falls in the cycle that ends at edge f+1, so the window
+    starts at edge f+2. An APB read of MODE performed at f+3 reads the cycle
+    after f+2 and must see functional mode, whether the tester mode was in
+    MODE before the fall or written by the TAP at f+2.
+    """
+    tap = await env.tap_init()
+    bench = TesterBench(env)
+    bus = TimedApb(env)
+    timing = TapTiming(env)
+    await timing.learn_grid()
+    await irq_done_pending(env)
+    base, performed, err, _, _ = await tap_enable_edge(env, timing)
+    assert err == 0
+    natural = performed - base
+    seen = {}
+
+    # Compressed mode before the fall
+    await bench.enter(lm.MODE_COMPRESSED)
+    await FallingEdge(env.dut.clk_i)
+    fall = env.edge
+    reset = cocotb.start_soon(slice_reset_after(env, fall + 1))
+    early = await bus.read("MODE", edge=fall + 3)
+    later = await bus.read("MODE", edge=fall + 6)
+    await reset
+    await env.cycles(8)
+    env.model.slice_reset()
+    seen["held before the fall"] = (early.rdata, later.rdata)
+
+    # TAP write of bypass performed at the window's first edge
+    await env.edge_log_start()
+    base = await timing.align()
+    written = base + natural
+    reset = cocotb.start_soon(slice_reset_after(env, written - 1))
+    reads = cocotb.start_soon(bus.read("MODE", edge=written + 1))
+    await tap.reg_scan(REG["MODE"], lm.MODE_BYPASS, write=1, issue=1)
+    _, err = await tap.result()
+    early = await reads
+    later = await bus.read("MODE")
+    await reset
+    await env.edge_log_stop()
+    env.model.slice_reset()
+    assert err == 0, "TAP write of bypass in the slice reset refused"
+    seen["written at the first edge"] = (early.rdata, later.rdata)
+    assert int(env.dut.test_mode_o.value) == 0, "a tester mode took the slice in its reset"
+
+    wrong = {case: values for case, values in seen.items() if values != (0, 0)}
+    assert not wrong, (f"MODE read at f+3 and later, expected functional: {wrong}")
