@@ -318,13 +318,18 @@ class Bench:
 def report(problems, limit=25):
     assert not problems, f"{len(problems)} problems:\n  " + "\n  ".join(problems[:limit])
 
-def part(name):
-    """Register a test of one part; +tap_part=NAME runs only that part's tests."""
+def part(name, limit_us):
+    """Register a test of one part; +tap_part=NAME runs only that part's tests.
+
+    limit_us is the test's watchdog in simulated time, about twice what the
+    test takes on the design, so that a design that stops answering fails the
+    test instead of polling on.
+    """
     chosen = cocotb.plusargs.get("tap_part")
 
     def decorate(function):
         if chosen is None or chosen == name:
-            return cocotb.test()(function)
+            return cocotb.test(timeout_time=limit_us, timeout_unit="us")(function)
         return function
 
     return decorate
@@ -338,7 +343,7 @@ def stuck(row, io):
 # -----------------------------------------------------------------------------
 # Identification and bypass
 # -----------------------------------------------------------------------------
-@part("main")
+@part("main", limit_us=50)
 async def test_idcode_bypass_capture(dut):
     """IDCODE after reset, the IR capture value, BYPASS and unused codes."""
     bench = Bench(dut)
@@ -402,7 +407,7 @@ async def test_idcode_bypass_capture(dut):
 # -----------------------------------------------------------------------------
 # Controller states
 # -----------------------------------------------------------------------------
-@part("main")
+@part("main", limit_us=50)
 async def test_state_walk(dut):
     """Every state and transition, with TDO enabled only in the two shift states."""
     bench = Bench(dut)
@@ -479,7 +484,7 @@ async def test_state_walk(dut):
 # -----------------------------------------------------------------------------
 # Tester flow through the TAP alone
 # -----------------------------------------------------------------------------
-@part("main")
+@part("main", limit_us=500)
 async def test_tester_flow(dut):
     """Program, run with repair, read results, program fuses and reload, all by TAP."""
     group = 4
@@ -590,7 +595,7 @@ async def meet(bench, tap_write, tap_addr, tap_data, apb_write, apb_addr, apb_da
     return tap_rdata, tap_err, apb_err, apb_rdata, access, update
 
 
-@part("reset")
+@part("reset", limit_us=400)
 async def test_apb_tap_same_register(dut):
     """APB and TAP on one register around the same cycle, each with its own response."""
     bench = Bench(dut)
@@ -652,7 +657,7 @@ async def test_apb_tap_same_register(dut):
 # -----------------------------------------------------------------------------
 # Core reset and TAP accesses
 # -----------------------------------------------------------------------------
-@part("reset")
+@part("reset", limit_us=600)
 async def test_dr8_core_reset_release(dut):
     """TAP writes just before and after the core reset's release have one outcome."""
     bench = Bench(dut)
@@ -730,7 +735,7 @@ async def test_dr8_core_reset_release(dut):
     report(problems)
 
 
-@part("reset")
+@part("reset", limit_us=100)
 async def test_done_rule_and_pending_reset(dut):
     """An access pending in a core reset ends in error; an update without done is ignored."""
     bench = Bench(dut)
@@ -790,7 +795,7 @@ async def test_done_rule_and_pending_reset(dut):
 # -----------------------------------------------------------------------------
 # Design review DR-9
 # -----------------------------------------------------------------------------
-@part("main")
+@part("main", limit_us=250)
 async def test_dr9_window_reads(dut):
     """Interleaved APB and TAP window reads of different macros keep their macros."""
     store = rm.store_from_entries([
@@ -822,7 +827,7 @@ async def test_dr9_window_reads(dut):
 # -----------------------------------------------------------------------------
 # Resets of one domain
 # -----------------------------------------------------------------------------
-@part("reset")
+@part("reset", limit_us=150)
 async def test_tap_reset_alone(dut):
     """A TAP reset in mid-access and in mid-session leaves the core running."""
     bench = Bench(dut)
@@ -900,7 +905,7 @@ async def test_tap_reset_alone(dut):
     report(problems)
 
 
-@part("reset")
+@part("reset", limit_us=50)
 async def test_access_result_after_tap_reset(dut):
     """REG_ACCESS captures done, no error and zero read data after a TAP reset."""
     bench = Bench(dut)
@@ -925,7 +930,7 @@ async def test_access_result_after_tap_reset(dut):
     report(problems)
 
 
-@part("reset")
+@part("reset", limit_us=150)
 async def test_core_reset_alone(dut):
     """A core reset in mid-session with TAP traffic leaves the TAP working."""
     bench = Bench(dut)
