@@ -1041,3 +1041,40 @@ async def mode_in_slice_reset_window(env):
 
     wrong = {case: values for case, values in seen.items() if values != (0, 0)}
     assert not wrong, (f"MODE read at f+3 and later, expected functional: {wrong}")
+
+
+# -----------------------------------------------------------------------------
+# Writes at the edge that sets DONE and the edge after it
+# -----------------------------------------------------------------------------
+@lbist_test(test_clock=False)
+async def writes_around_done(env):
+    """A write performed at the edge that sets DONE is refused as BUSY, one edge later it lands."""
+    bus = TimedApb(env)
+    config = RunConfig(seed=0x600D_5EED, patterns=2, shift_len=env.max_len)
+    await env.run_and_check(config, "run that takes the slice")
+
+    for offset, name, value in ((0, "SEED_LO", 0x1111_2222), (1, "SEED_LO", 0x3333_4444),
+                                (0, "MODE", lm.MODE_FUNCTIONAL), (1, "MASK7", 0x8000_0001)):
+        await env.configure(RunConfig(**{**config.__dict__, "expect": 0}))
+        prediction = env.predict(config)
+        before = await env.read(name)
+        started = await bus.write("CMD", lm.CMD_START)
+        assert started.err == 0, "START refused"
+        done_edge = started.edge + 1 + config.cycles()
+        if offset == 1:
+            # A START just before the end is still refused as BUSY
+            refused = await bus.write("CMD", lm.CMD_START, edge=done_edge - 2)
+            assert refused.err == 1, "START accepted while BUSY"
+        write = await bus.write(name, value, edge=done_edge + offset)
+        status = await env.wait_done(200)
+        after = await env.read(name)
+        label = f"{name} written at DONE{'+1' if offset else ''}"
+        assert status & lm.STATUS_DONE and not status & lm.STATUS_ERROR, f"{label}: 0x{status:x}"
+        assert await env.read64("MISR_LO", "MISR_HI") == prediction.signature, label
+        if offset == 0:
+            assert write.err == 1 and after == before, (
+                f"{label}: PSLVERR {write.err}, 0x{before:x} -> 0x{after:x}")
+        else:
+            assert write.err == 0 and after == value, (
+                f"{label}: PSLVERR {write.err}, reads 0x{after:x}")
+        await env.write("MODE", lm.MODE_LBIST)
