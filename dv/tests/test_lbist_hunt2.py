@@ -1078,3 +1078,64 @@ async def writes_around_done(env):
             assert write.err == 0 and after == value, (
                 f"{label}: PSLVERR {write.err}, reads 0x{after:x}")
         await env.write("MODE", lm.MODE_LBIST)
+
+
+# -----------------------------------------------------------------------------
+# APB and TAP traffic at once on separate registers
+# -----------------------------------------------------------------------------
+APB_SET = ("SEED_LO", "SEED_HI", "PATTERNS", "EXPECT_LO", "MASK0", "MASK1", "MASK2", "MASK3",
+           "IRQ_ENABLE", "ID", "ERROR")
+TAP_SET = ("SHIFT_LEN", "CLOCKING", "EXPECT_HI", "QUIESCE_TIMEOUT", "MASK4", "MASK5", "MASK6",
+           "MASK7", "ID", "STATUS")
+
+
+async def port_traffic(env, rules, rng, names, use_tap, count, where):
+    """Random accesses from one port; APB runs nearly back to back at a random phase.
+
+    TCK is a whole multiple of three core cycles, so APB transfers every
+    three edges would keep one phase to the TAP's crossing and never meet it.
+    """
+    tap = env.tap
+    bus = TimedApb(env)
+    for step in range(count):
+        if rng.random() < 0.1:
+            offset = rng.choice([0x74, 0x13, 0xF0] + ([0x150, 0x2024] if use_tap else []))
+        else:
+            offset = NAMES[rng.choice(names)]
+        label = f"{where} step {step}, offset 0x{offset:x}"
+        if rng.random() < 0.6:
+            data = rng.getrandbits(32)
+            wanted = rules.write(offset, data, use_tap)
+            if use_tap:
+                err = await tap.write(offset, data)
+            else:
+                edge = bus.earliest() + rng.randrange(3)
+                err = (await bus.transfer(1, offset, data, edge=edge)).err
+            assert err == wanted, f"{label}: write error {err}, expected {wanted}"
+        else:
+            wanted = rules.read(offset)
+            if use_tap:
+                got = tuple(await tap.read(offset))
+            else:
+                done = await bus.transfer(0, offset, edge=bus.earliest() + rng.randrange(3))
+                got = (done.rdata, done.err)
+            assert got == wanted, f"{label}: read {got}, expected {wanted}"
+
+
+@lbist_test(test_clock=False)
+async def apb_and_tap_traffic(env):
+    """Both ports busy at once on separate registers: every access gets its own response."""
+    await env.tap_init()
+    rules = RegisterRules()
+    tap_side = cocotb.start_soon(port_traffic(env, rules, random.Random(0x7A9), TAP_SET, True,
+                                              30, "TAP"))
+    apb_steps = 0
+    rng = random.Random(0xA9B)
+    while not tap_side.done():
+        await port_traffic(env, rules, rng, APB_SET, False, 10, f"APB round {apb_steps}")
+        apb_steps += 1
+    await tap_side
+    assert apb_steps >= 100, f"only {apb_steps} APB rounds beside the TAP"
+    for name, offset in NAMES.items():
+        got = await env.apb_read(offset)
+        assert tuple(got) == rules.read(offset), f"{name} reads {got} after the traffic"
