@@ -137,8 +137,9 @@ Tester           ``test_clk_i`` while shifting, a burst of ``clk_i`` pulses
 Held             stopped low
 ===============  =========================================================
 
-The slice is taken when a run's quiesce acknowledge is seen or a tester mode
-is entered. ``test_mode_o`` then rises and stays high, and the functional
+The slice is taken at the edge after a run's quiesce acknowledge is seen
+(``e0+1``, section 5.2) or after a tester mode write is performed (``w+1``,
+section 6.5). ``test_mode_o`` then rises and stays high, and the functional
 owner returns only through ``slice_rst_ni``. When a run ends, is aborted or
 is stopped by a core reset, and when a tester mode is left or stopped by a
 core reset, the owner becomes Held.
@@ -158,11 +159,16 @@ A core reset alone stops the sequencer and any capture burst, lowers
 only while their clocks are low, so no pulse is cut short. A slice that was
 taken stays taken: ``test_mode_o`` stays high and ``scan_clk_o`` stays low
 until ``slice_rst_ni`` is asserted. A slice that was not taken keeps its
-functional clock. With ``boot_en_i`` high at the release, the boot run starts
+functional clock, also when the core reset asserts between ``e0`` or ``w``
+and the edge that would have taken it. With ``boot_en_i`` high at the release, the boot run starts
 (section 5.4). While the core is in reset ``pready_o`` is low, so no APB
 transfer completes. A TAP register access follows the rules of ``bgw_top``
 for a core reset: one pending during the reset completes with the error
-status 64 core cycles after it ends and is not performed.
+status 64 core cycles after it ends and is not performed. An access that was
+performed before the reset asserted, but whose result had not yet reached the
+TAP, also completes with the error status. Its write took effect, so a tester
+mode write performed at ``w`` with the reset after edge ``w+1`` leaves the
+slice taken, while ``MODE`` returns to functional with the reset.
 
 A slice reset alone returns the clock controller to functional clocking with
 the core gate enabled at once, lowers ``test_mode_o``, and moves the
@@ -480,7 +486,8 @@ which ``DONE`` is set, or zero before ``e0``.
 
 The core sees the slice reset through a synchronizer, from the second core
 edge after ``slice_rst_ni`` falls to the fourth after it rises, and "while the
-slice is in reset" means that window.
+slice is in reset" means that window. A ``START`` taken in that window starts
+a run that ends with ``SLICE_RESET`` before ``e0``, with ``CYCLES`` zero.
 
 6.5 Modes
 ---------
