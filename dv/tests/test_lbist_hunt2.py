@@ -12,7 +12,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 from lbist_env import CLK_PERIOD_PS, RunConfig, lbist_test
 from model import lbist_encoder as enc
 from model import lbist_model as lm
-from model.lbist_model import ALL_CHAINS, CHAINS_PER_CHANNEL, NUM_CHANNELS, REG, TesterModel
+from model.lbist_model import ALL_CHAINS, CHAINS_PER_CHANNEL, NUM_CHANNELS, REG
 from test_lbist_ctl import TapTiming, TimedApb, irq_done_pending, tap_enable_edge
 from test_lbist_tester import TesterBench, compare_strobes, encoded_pattern, scan_pulses
 
@@ -534,48 +534,65 @@ async def lbist_around_tester_modes(env):
 # -----------------------------------------------------------------------------
 @lbist_test(test_clock=False)
 async def core_reset_in_burst(env):
-    """A core reset in a burst cuts no pulse, stops the rest and clears the LFSR to zero."""
+    """A core reset in a burst cuts no pulse, stops the rest and clears the LFSR to zero.
+
+    The reset falls once in the low phase after the burst's second pulse and
+    once in that pulse's high phase.
+    """
     dut = env.dut
     await env.tap_init()
     bench = TesterBench(env)
     settle, capture = 2, 4
-    await bench.configure(settle=settle, capture=capture)
-    await bench.enter(lm.MODE_COMPRESSED)
     rng = random.Random(0xC0BE)
-    await random_pattern(bench, rng, "load before the reset")
+    for high_phase in (False, True):
+        phase = "high" if high_phase else "low"
+        await bench.configure(settle=settle, capture=capture)
+        await bench.enter(lm.MODE_COMPRESSED)
+        await random_pattern(bench, rng, f"load before the reset ({phase} phase)")
 
-    await env.edge_log_start()
-    first = await lower_enable(env, bench)
-    wanted = burst_edges(first, settle, capture)
-    while env.edge < wanted[1]:
+        await env.edge_log_start()
+        first = await lower_enable(env, bench)
+        wanted = burst_edges(first, settle, capture)
+        if high_phase:
+            while env.edge < wanted[1] - 1:
+                await FallingEdge(dut.clk_i)
+            await RisingEdge(dut.clk_i)
+        else:
+            while env.edge < wanted[1]:
+                await FallingEdge(dut.clk_i)
+        await Timer(CLK_PERIOD_PS // 4, unit="ps")
+        dut.rst_ni.value = 0
+        reset_edge = env.edge
+        await ClockCycles(dut.clk_i, 4)
+        await Timer(100, unit="ps")
+        dut.rst_ni.value = 1
+        await ClockCycles(dut.clk_i, 2)
         await FallingEdge(dut.clk_i)
-    await Timer(CLK_PERIOD_PS // 4, unit="ps")
-    dut.rst_ni.value = 0
-    reset_edge = env.edge
-    await ClockCycles(dut.clk_i, 4)
-    await Timer(100, unit="ps")
-    dut.rst_ni.value = 1
-    await ClockCycles(dut.clk_i, 2)
-    await FallingEdge(dut.clk_i)
-    env.model.core_reset()
-    await env.cycles(20)
-    records = await env.edge_log_stop()
-    pulses = [edge for edge in pulse_edges(records) if edge >= first]
-    assert pulses == [edge for edge in wanted if edge <= reset_edge], (
-        f"reset after edge {reset_edge}: pulses at {pulses} of {wanted}")
-    assert all(r.test_mode == 1 for r in records), "core reset released the slice"
-    model_burst(bench, len(pulses))
-    await check_cells(bench, "after the core reset")
-    assert await env.read("MODE") == lm.MODE_FUNCTIONAL
-    assert await read_misr(env) == 0, "MISR not zero after the core reset"
+        env.model.core_reset()
+        await env.cycles(20)
+        records = await env.edge_log_stop()
+        pulses = [edge for edge in pulse_edges(records) if edge >= first]
+        assert reset_edge == wanted[1]
+        assert pulses == wanted[:2], (
+            f"reset in the {phase} phase after edge {reset_edge}: pulses at {pulses} of {wanted}")
+        assert all(r.test_mode == 1 for r in records), "core reset released the slice"
+        model_burst(bench, len(pulses))
+        await check_cells(bench, f"after the core reset ({phase} phase)")
+        assert await env.read("MODE") == lm.MODE_FUNCTIONAL
+        assert await read_misr(env) == 0, "MISR not zero after the core reset"
+        env.check_clock_monitor()
 
-    # The LFSR left the reset at zero, so the first update edge shifts in zeros
-    bench.model.lfsr = 0
-    bench.mode = lm.MODE_FUNCTIONAL
-    await bench.configure(settle=settle, capture=capture)
-    await bench.enter(lm.MODE_COMPRESSED)
-    await random_pattern(bench, rng, "pattern after the core reset")
-    await check_cells(bench, "pattern after the core reset")
+        # The LFSR left the reset at zero, so the first update edge shifts in zeros
+        bench.model.lfsr = 0
+        bench.mode = lm.MODE_FUNCTIONAL
+        await bench.configure(settle=settle, capture=capture)
+        await bench.enter(lm.MODE_COMPRESSED)
+        await random_pattern(bench, rng, f"pattern after the core reset ({phase} phase)")
+        await check_cells(bench, f"pattern after the core reset ({phase} phase)")
+        await walk_burst(env, bench, rng, settle, capture, f"burst after the reset ({phase})")
+        bench.driver.park()
+        await env.write("MODE", lm.MODE_LBIST)
+        bench.mode = lm.MODE_LBIST
 
 
 @lbist_test(test_clock=False)
