@@ -1156,3 +1156,50 @@ async def apb_and_tap_traffic(env):
     for name, offset in NAMES.items():
         got = await env.apb_read(offset)
         assert tuple(got) == rules.read(offset), f"{name} reads {got} after the traffic"
+
+
+# -----------------------------------------------------------------------------
+# Tester pins outside the tester modes
+# -----------------------------------------------------------------------------
+async def wiggle(dut, rng, stop):
+    """Tester pins toggled at random times, with no regard to the protocol."""
+    while not stop[0]:
+        dut.tester_se_i.value = rng.getrandbits(1)
+        dut.tester_update_i.value = rng.getrandbits(1)
+        dut.tester_si_i.value = rng.getrandbits(8)
+        await Timer(rng.randrange(300, 9000), unit="ps")
+
+
+async def quiet_outputs(env, cycles):
+    dut = env.dut
+    for _ in range(cycles):
+        await FallingEdge(dut.clk_i)
+        assert int(dut.tester_so_o.value) == 0, "tester_so_o not zero outside the tester modes"
+        assert int(dut.scan_en_o.value) == 0, "scan_en_o high with no run"
+
+
+@lbist_test()
+async def tester_pins_ignored(env):
+    """With the tester clock running and its pins toggling, functional clocking and runs are unchanged."""
+    dut = env.dut
+    rng = random.Random(0x16E)
+    stop = [False]
+    noise = cocotb.start_soon(wiggle(dut, rng, stop))
+
+    # Functional mode
+    await quiet_outputs(env, 20)
+    core, tester = await scan_pulses(env, 60)
+    assert (core, tester) == (60, 0), f"functional clock: {core} core, {tester} tester pulses"
+    assert int(dut.chain_si_o.value) == 0, "chain_si_o not zero in functional mode"
+
+    # LBIST mode, idle and in runs
+    await env.write("MODE", lm.MODE_LBIST)
+    await quiet_outputs(env, 20)
+    for seed, shift in ((0x1234_5678_9ABC_DEF1, env.max_len), (0x0F0F_0F0F_0F0F_0F0F, 9)):
+        config = RunConfig(seed=seed, patterns=3, shift_len=shift, capture=3, settle=2)
+        await env.run_and_check(config, f"run with the tester pins toggling, seed 0x{seed:x}")
+        await quiet_outputs(env, 10)
+        core, tester = await scan_pulses(env, 30)
+        assert (core, tester) == (0, 0), f"slice clocked after a run: {core}, {tester}"
+    stop[0] = True
+    await noise
