@@ -116,6 +116,18 @@ async def read_misr(env):
     return await env.read64("MISR_LO", "MISR_HI")
 
 
+def check_chain_inputs(dut, lfsr, what):
+    """chain_si_o against the phase shifter of the model's LFSR state."""
+    if lfsr is None:
+        return
+    value = dut.chain_si_o.value
+    assert value.is_resolvable, f"{what}: chain_si_o unknown"
+    want = lm.phase_shifter().inputs(lfsr)
+    assert value.to_unsigned() == want, (
+        f"{what}: chain_si_o 0x{value.to_unsigned():064x}, phase shifter of the model's LFSR "
+        f"0x{want:064x}")
+
+
 # -----------------------------------------------------------------------------
 # Tester mode entry: last functional pulse and test_mode_o
 # -----------------------------------------------------------------------------
@@ -734,6 +746,8 @@ async def tester_random_walk(env):
             bench.enable_high = True
             compare_strobes(seen, expected, label)
             await check_cells(bench, label)
+            if mode == lm.MODE_COMPRESSED:
+                check_chain_inputs(env.dut, bench.model.lfsr, label)
 
 
 # -----------------------------------------------------------------------------
@@ -1192,13 +1206,16 @@ async def tester_pins_ignored(env):
     assert (core, tester) == (60, 0), f"functional clock: {core} core, {tester} tester pulses"
     assert int(dut.chain_si_o.value) == 0, "chain_si_o not zero in functional mode"
 
-    # LBIST mode, idle and in runs
+    # LBIST mode, idle and in runs: writing LBIST changes no clock
     await env.write("MODE", lm.MODE_LBIST)
     await quiet_outputs(env, 20)
+    core, tester = await scan_pulses(env, 30)
+    assert (core, tester) == (30, 0), f"LBIST mode written: {core} core, {tester} tester pulses"
     for seed, shift in ((0x1234_5678_9ABC_DEF1, env.max_len), (0x0F0F_0F0F_0F0F_0F0F, 9)):
         config = RunConfig(seed=seed, patterns=3, shift_len=shift, capture=3, settle=2)
         await env.run_and_check(config, f"run with the tester pins toggling, seed 0x{seed:x}")
         await quiet_outputs(env, 10)
+        check_chain_inputs(dut, env.model.lfsr, f"after the run of seed 0x{seed:x}")
         core, tester = await scan_pulses(env, 30)
         assert (core, tester) == (0, 0), f"slice clocked after a run: {core}, {tester}"
     stop[0] = True
