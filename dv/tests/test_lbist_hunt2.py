@@ -285,7 +285,7 @@ async def exit_in_burst(env):
         model_burst(bench, len(wanted))
         await check_cells(bench, f"exit {name}, after")
 
-        # Held: neither source pulses, whatever the tester pins do
+        # Held: no pulse from either source
         core, tester = await scan_pulses(env, 30)
         assert (core, tester) == (0, 0), f"exit {name}: held slice clocked {core}, {tester}"
 
