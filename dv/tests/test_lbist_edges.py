@@ -143,7 +143,8 @@ async def core_reset_run_cases(env, window):
         release = await release_pin(env, dut.rst_ni, 5)
         env.model.core_reset()
         first_after = first_edge_after(edge, offset)
-        taken = point is not None and first_after > e0
+        # The slice is taken at e0+1, so a reset before that edge leaves it functional
+        taken = point is not None and first_after > e0 + 1
 
         first = await bus.read("STATUS", edge=release + 4)
         status = lm.STATUS_TEST_MODE if taken else 0
@@ -203,8 +204,8 @@ async def core_reset_off_grid_in_run(env):
 
 @lbist_test(test_clock=False)
 async def core_reset_after_acknowledge(env):
-    """Core reset after the acknowledge edge e0 and before e0+1: the acknowledge has been seen,
-    so the slice is taken and stays held."""
+    """Core reset after the acknowledge edge e0 and before e0+1: the slice would have been taken
+    at e0+1, so it keeps its functional clock."""
     await core_reset_run_cases(env, window=True)
 
 
@@ -428,6 +429,8 @@ async def mode_change_with_reset(env, tester, kind, name, target, offset):
     write, result = await tester.mode_write(mode, inject, target, offset)
     label = label_of(f"{kind} reset in {name}", f"w+{target}", offset)
     first_after = first_edge_after(write + target, offset)
+    # The slice is taken at w+1, so a core reset before that edge leaves it functional
+    taken = kind != "core" or name != "entry" or first_after > write + 1
     await env.cycles(8)
 
     if kind == "core":
@@ -453,7 +456,8 @@ async def mode_change_with_reset(env, tester, kind, name, target, offset):
         after = {(r.pulse, r.test_mode) for r in records if r.edge >= write + 2}
         assert after in ({(0, 1)}, {(1, 0)}), (
             f"{label}: scan pulse and test_mode_o after the reset {sorted(after)}")
-        assert first.rdata == lm.STATUS_TEST_MODE, (
+        status = lm.STATUS_TEST_MODE if taken else 0
+        assert first.rdata == status, (
             f"{label}: STATUS 0x{first.rdata:x} after the core reset, slice "
             f"{'held' if after == {(0, 1)} else 'functional'}")
 
@@ -468,7 +472,7 @@ async def mode_change_with_reset(env, tester, kind, name, target, offset):
             f"{label}: functional clock lost before the entry")
     for edge in range(write + 2, last + 1):
         record = edges[edge]
-        if kind == "slice" and edge >= first_after:
+        if (kind == "slice" and edge >= first_after) or not taken:
             assert record.pulse == 1 and record.test_mode == 0, (
                 f"{label}: edge {edge} pulse {record.pulse} test_mode_o {record.test_mode}, "
                 "functional clock expected")
@@ -477,8 +481,8 @@ async def mode_change_with_reset(env, tester, kind, name, target, offset):
                 f"{label}: edge {edge} pulse {record.pulse} test_mode_o {record.test_mode}, "
                 "held slice expected")
         assert record.scan_en == 0, f"{label}: scan_en_o high at edge {edge}"
-    if name == "entry" and first_after == write + 1 and kind == "core":
-        assert edges[write + 1].pulse == 0, f"{label}: pulse at w+1 after the reset"
+    if not taken:
+        assert edges[write + 1].pulse == 1, f"{label}: functional pulse lost at w+1"
 
     mode_now = await env.read("MODE")
     expected_mode = mode if kind == "tap" else lm.MODE_FUNCTIONAL
@@ -522,8 +526,8 @@ async def core_reset_in_tester_mode_change(env):
 
 @lbist_test(test_clock=False)
 async def core_reset_before_entry_edge(env):
-    """Core reset between the edge w at which a tester mode is written and w+1: the mode was
-    entered, so the slice is taken and stays held."""
+    """Core reset between the edge w at which a tester mode is written and w+1: the slice would
+    have been taken at w+1, so it stays functional, with MODE functional."""
     await tester_mode_change_resets(env, "core", window=True)
 
 
