@@ -556,7 +556,11 @@ are the following.
   gate's pulses are full periods of ``clk_i`` on consecutive edges. The
   tester modes take ``K`` and ``G`` from ``CLOCKING`` without the range check
   of a ``START``, so a ``K`` of 0 gives one pulse, a ``K`` above 4 gives four,
-  and a ``G`` below 2 acts as 2.
+  and a ``G`` below 2 acts as 2. They are read while the burst runs, so the
+  tester writes ``CLOCKING`` only between bursts.
+- A fall of ``tester_se_i`` is taken only between bursts. One that the core
+  sees while a burst, its hand-back or a mode change is still in progress
+  starts no burst.
 - A mode change into, out of or between the tester modes is made with
   ``test_clk_i`` low and ``tester_se_i`` low, from 10 core cycles before the
   TAP's write is performed until the TAP reports the access done.
