@@ -17,6 +17,7 @@ bgw_repair_window.sv
 bgw_repair.sv
 bgw_sched_track.sv
 bgw_sched.sv
+bgw_reg_port.sv
 bgw_regs.sv
 bgw_tap_core.sv
 bgw_tap.sv

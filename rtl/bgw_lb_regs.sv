@@ -110,35 +110,12 @@ module bgw_lb_regs
   // ---------------------------------------------------------------------------
   // Port selection
   // ---------------------------------------------------------------------------
-  // APB is performed in the first cycle of its access phase. The TAP is served
-  // in a cycle in which APB performs nothing, and not in the cycle that carries
-  // its own response, because its request is still high then.
-  logic                        apb_req_q;
-  logic                        apb_write_q;
-  logic         [ LbAddrW-1:0] apb_addr_q;
-  logic         [ LbDataW-1:0] apb_wdata_q;
-  logic                        apb_strb_ok_q;
-  logic                        pready_q;
-  logic                        pslverr_q;
-  logic         [ LbDataW-1:0] prdata_q;
-  bgw_reg_rsp_t                tap_rsp_q;
-
-  logic                        apb_access;
-  logic                        tap_serve;
-  logic                        acc_valid;
-  logic                        acc_write;
-  logic         [RegAddrW-1:0] acc_addr;
-  logic         [ LbDataW-1:0] acc_wdata;
-  logic                        acc_strb_ok;
-
-  assign apb_access  = apb_req_q;
-  assign tap_serve   = tap_req_i.valid && !apb_access && !tap_rsp_q.ready;
-
-  assign acc_valid   = apb_access || tap_serve;
-  assign acc_write   = apb_access ? apb_write_q : tap_req_i.write;
-  assign acc_addr    = apb_access ? RegAddrW'(apb_addr_q) : tap_req_i.addr;
-  assign acc_wdata   = apb_access ? apb_wdata_q : tap_req_i.wdata;
-  assign acc_strb_ok = !apb_access || apb_strb_ok_q;
+  logic                 apb_access;
+  logic                 acc_valid;
+  logic                 acc_write;
+  logic [ RegAddrW-1:0] acc_addr;
+  logic [  LbDataW-1:0] acc_wdata;
+  logic                 acc_strb_ok;
 
   // ---------------------------------------------------------------------------
   // Address decode
@@ -542,108 +519,53 @@ module bgw_lb_regs
   end
 
   // ---------------------------------------------------------------------------
-  // APB response
+  // Access port
   // ---------------------------------------------------------------------------
-  // A transfer open when the core reset ends is registered in the first cycle
-  // after it, so it takes one more wait state. The reset clears pready_q at
-  // once, so no transfer completes while the core is in reset.
-  logic apb_capture;
+  // TAP status
+  logic [LbTapStatusW-1:0] tap_status;
 
-  assign apb_capture = psel_i && !apb_req_q && !pready_q;
+  assign tap_status = {mode_read, status_word[StFlagsW-1:0]};
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      apb_req_q     <= 1'b0;
-      apb_write_q   <= 1'b0;
-      apb_addr_q    <= '0;
-      apb_wdata_q   <= '0;
-      apb_strb_ok_q <= 1'b0;
-    end else begin
-      if (apb_capture) begin
-        apb_req_q     <= 1'b1;
-        apb_write_q   <= pwrite_i;
-        apb_addr_q    <= paddr_i;
-        apb_wdata_q   <= pwdata_i;
-        apb_strb_ok_q <= pstrb_i == '1;
-      end else if (apb_access) begin
-        apb_req_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pready_q  <= 1'b0;
-      pslverr_q <= 1'b0;
-      prdata_q  <= '0;
-    end else begin
-      pready_q  <= apb_access;
-      pslverr_q <= apb_access && acc_err;
-      prdata_q  <= (apb_access && !acc_write && !acc_err) ? rd_data : '0;
-    end
-  end
-
-  assign pready_o  = pready_q;
-  assign pslverr_o = pslverr_q;
-  assign prdata_o  = prdata_q;
-
-  // ---------------------------------------------------------------------------
-  // TAP response and status
-  // ---------------------------------------------------------------------------
-  bgw_reg_rsp_t tap_rsp_d;
-
-  always_comb begin
-    tap_rsp_d = '0;
-    if (tap_serve) begin
-      tap_rsp_d.ready = 1'b1;
-      tap_rsp_d.err   = acc_err;
-      tap_rsp_d.rdata = (acc_write || acc_err) ? '0 : rd_data;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tap_rsp_q    <= '0;
-      tap_status_o <= '0;
-    end else begin
-      tap_rsp_q    <= tap_rsp_d;
-      tap_status_o <= {mode_read, status_word[StFlagsW-1:0]};
-    end
-  end
-
-  assign tap_rsp_o = tap_rsp_q;
-
-  // ---------------------------------------------------------------------------
-  // Unused inputs
-  // ---------------------------------------------------------------------------
-  logic unused_inputs;
-
-  assign unused_inputs = ^pprot_i;
+  bgw_reg_port #(
+      .ApbAddrW (LbAddrW),
+      .StatusW  (LbTapStatusW),
+      .LateReads(1'b0)
+  ) u_port (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .psel_i       (psel_i),
+      .penable_i    (penable_i),
+      .pwrite_i     (pwrite_i),
+      .paddr_i      (paddr_i),
+      .pwdata_i     (pwdata_i),
+      .pstrb_i      (pstrb_i),
+      .pprot_i      (pprot_i),
+      .prdata_o     (prdata_o),
+      .pready_o     (pready_o),
+      .pslverr_o    (pslverr_o),
+      .tap_req_i    (tap_req_i),
+      .tap_rsp_o    (tap_rsp_o),
+      .status_i     (tap_status),
+      .tap_status_o (tap_status_o),
+      .acc_valid_o  (acc_valid),
+      .acc_apb_o    (apb_access),
+      .acc_write_o  (acc_write),
+      .acc_addr_o   (acc_addr),
+      .acc_wdata_o  (acc_wdata),
+      .acc_strb_ok_o(acc_strb_ok),
+      .acc_err_i    (acc_err),
+      .rd_data_i    (rd_data),
+      .late_read_i  (1'b0),
+      .late_idle_i  (1'b0),
+      .late_tap_i   (1'b0),
+      .late_done_i  (1'b0),
+      .late_rdata_i ('0)
+  );
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  // APB transfers
-  `BGW_ASSUME(m_apb_setup, psel_i && !penable_i |=> psel_i && penable_i, clk_i, rst_ni)
-  `BGW_ASSUME(m_apb_held, psel_i && penable_i && !pready_o |=> psel_i && penable_i && $stable
-                          (pwrite_i) && $stable(paddr_i) && $stable(pwdata_i) && $stable(pstrb_i),
-              clk_i, rst_ni)
-  `BGW_ASSERT(a_pslverr_ready, pslverr_o |-> pready_o, clk_i, rst_ni)
-  `BGW_ASSERT(a_pready_access, pready_o |-> psel_i && penable_i, clk_i, rst_ni)
-  `BGW_ASSERT(a_pready_pulse, pready_o |=> !pready_o, clk_i, rst_ni)
-  `BGW_ASSERT(a_apb_one_wait, apb_access |=> pready_o, clk_i, rst_ni)
-  // The release edge samples the reset still low, so the antecedent carries it
-  `BGW_ASSERT(a_apb_setup_taken, rst_ni && psel_i && !penable_i |=> apb_req_q, clk_i, rst_ni)
-  `BGW_ASSERT(a_apb_req_access, apb_req_q |-> psel_i && penable_i, clk_i, rst_ni)
-  `BGW_ASSERT(a_prdata_idle, !pready_o |-> prdata_o == '0, clk_i, rst_ni)
-  `BGW_ASSERT(a_prdata_write, pready_o && pwrite_i |-> prdata_o == '0, clk_i, rst_ni)
-
-  // Port arbitration
-  `BGW_ASSERT(a_one_port_served, !(apb_access && tap_serve), clk_i, rst_ni)
-  `BGW_ASSERT(a_tap_rsp_pulse, tap_rsp_o.ready |=> !tap_rsp_o.ready, clk_i, rst_ni)
-  `BGW_ASSERT(a_tap_rsp_requested, tap_rsp_o.ready |-> tap_req_i.valid, clk_i, rst_ni)
-  `BGW_ASSERT(a_tap_req_held, tap_req_i.valid && !tap_rsp_o.ready |=> tap_req_i.valid && $stable
-                              (tap_req_i), clk_i, rst_ni)
+  // Tester modes
   `BGW_ASSERT(a_no_apb_tester_mode, commit && sel_mode && apb_access |-> !is_tester_mode(mode_value
                                     ), clk_i, rst_ni)
 
@@ -664,14 +586,11 @@ module bgw_lb_regs
   `BGW_ASSERT(a_boot_kept, lbist_done_o |=> lbist_done_o && $stable(lbist_pass_o), clk_i, rst_ni)
   `BGW_ASSERT(a_pass_fail_exclusive, !(pass_q && fail_q), clk_i, rst_ni)
 
-  `BGW_ASSERT_KNOWN(a_pready_known, pready_o, clk_i, rst_ni)
   `BGW_ASSERT_KNOWN(a_irq_known, irq_o, clk_i, rst_ni)
   `BGW_ASSERT_KNOWN(a_start_known, start_o, clk_i, rst_ni)
   `BGW_ASSERT_KNOWN(a_abort_known, abort_o, clk_i, rst_ni)
   `BGW_ASSERT_KNOWN(a_mode_known, mode_o, clk_i, rst_ni)
-  `BGW_ASSERT_KNOWN(a_tap_ready_known, tap_rsp_o.ready, clk_i, rst_ni)
 
-  `BGW_COVER(c_apb_tap_meet, apb_access && tap_req_i.valid, clk_i, rst_ni)
   `BGW_COVER(c_abort_before_seq_busy, abort_o && !seq_status_i.busy, clk_i, rst_ni)
   `BGW_COVER(c_irq_event_and_clear, |(irq_set & irq_clear), clk_i, rst_ni)
 

@@ -5,6 +5,7 @@ bgw_sync.sv
 bgw_rst_sync.sv
 bgw_clk_gate.sv
 bgw_clk_mux.sv
+bgw_reg_port.sv
 bgw_lb_regs.sv
 bgw_lb_seq.sv
 bgw_lb_occ.sv

@@ -179,47 +179,23 @@ module bgw_regs
   // ---------------------------------------------------------------------------
   // Port selection
   // ---------------------------------------------------------------------------
-  // The APB request is registered in its setup phase, performed in the first
-  // cycle of its access phase and answered from registers in the next, so no
-  // APB input reaches logic beyond a register. The TAP is served in a cycle in
-  // which APB performs nothing, and not in the cycle that carries its own
-  // response, because its request is still high then.
   typedef enum logic {
     WinIdle = 1'b0,
     WinBusy = 1'b1
   } win_e;
 
-  win_e                        win_state_q;
-  logic                        win_tap_q;
-  bgw_reg_rsp_t                tap_rsp_q;
-  logic                        apb_req_q;
-  logic                        apb_write_q;
-  logic         [RegAddrW-1:0] apb_addr_q;
-  logic         [RegDataW-1:0] apb_wdata_q;
-  logic                        apb_strb_ok_q;
-  logic                        apb_wait_q;
-  logic                        pready_q;
-  logic                        pslverr_q;
-  logic         [RegDataW-1:0] prdata_q;
+  win_e                win_state_q;
+  logic                win_tap_q;
 
-  logic                        apb_access;
-  logic                        tap_in_window;
-  logic                        tap_serve;
-  logic                        acc_valid;
-  logic                        acc_write;
-  logic         [RegAddrW-1:0] acc_addr;
-  logic         [RegDataW-1:0] acc_wdata;
-  logic                        acc_strb_ok;
+  logic                apb_access;
+  logic                tap_in_window;
+  logic                acc_valid;
+  logic                acc_write;
+  logic [RegAddrW-1:0] acc_addr;
+  logic [RegDataW-1:0] acc_wdata;
+  logic                acc_strb_ok;
 
-  assign apb_access    = apb_req_q;
   assign tap_in_window = (win_state_q == WinBusy) && win_tap_q;
-  assign tap_serve     = tap_req_i.valid && !apb_access && !tap_rsp_q.ready && !tap_in_window;
-
-  assign acc_valid     = apb_access || tap_serve;
-  assign acc_write     = apb_access ? apb_write_q : tap_req_i.write;
-  assign acc_addr      = apb_access ? apb_addr_q : tap_req_i.addr;
-  assign acc_wdata     = apb_access ? apb_wdata_q : tap_req_i.wdata;
-  assign acc_strb_ok   = !apb_access || apb_strb_ok_q;
 
   // ---------------------------------------------------------------------------
   // Address decode
@@ -531,130 +507,56 @@ module bgw_regs
   assign win_word_o  = win_word_q;
 
   // ---------------------------------------------------------------------------
-  // APB response
+  // Access port
   // ---------------------------------------------------------------------------
-  // An access phase whose setup phase fell in the core reset is registered
-  // in its first cycle, so it takes one more wait state. The reset clears
-  // pready_q at once, so no transfer completes while the core is in reset.
-  logic apb_capture;
-  logic apb_fire;
-  logic apb_win_done;
+  // TAP status
+  logic [TapStatusW-1:0] tap_status;
 
-  assign apb_capture  = psel_i && !apb_req_q && !apb_wait_q && !pready_q;
-  assign apb_fire     = apb_access && acc_fire;
-  assign apb_win_done = win_done && !win_tap_q;
+  assign tap_status = {
+    bisr_pass_o, bisr_done_o, boot_done, err_flag, image_valid_i, pass, done, busy
+  };
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      apb_req_q     <= 1'b0;
-      apb_write_q   <= 1'b0;
-      apb_addr_q    <= '0;
-      apb_wdata_q   <= '0;
-      apb_strb_ok_q <= 1'b0;
-    end else begin
-      if (apb_capture) begin
-        apb_req_q     <= 1'b1;
-        apb_write_q   <= pwrite_i;
-        apb_addr_q    <= paddr_i;
-        apb_wdata_q   <= pwdata_i;
-        apb_strb_ok_q <= pstrb_i == '1;
-      end else if (apb_fire || (apb_access && win_start)) begin
-        apb_req_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      apb_wait_q <= 1'b0;
-      pready_q   <= 1'b0;
-      pslverr_q  <= 1'b0;
-      prdata_q   <= '0;
-    end else begin
-      pready_q  <= apb_fire || apb_win_done;
-      pslverr_q <= apb_fire && acc_err;
-      prdata_q  <= '0;
-      if (apb_fire && !acc_write && !acc_err) begin
-        prdata_q <= rd_data;
-      end
-      if (apb_win_done) begin
-        prdata_q <= win_rdata_i;
-      end
-      if (apb_access && win_start) begin
-        apb_wait_q <= 1'b1;
-      end else if (apb_win_done) begin
-        apb_wait_q <= 1'b0;
-      end
-    end
-  end
-
-  assign pready_o  = pready_q;
-  assign pslverr_o = pslverr_q;
-  assign prdata_o  = prdata_q;
-
-  // ---------------------------------------------------------------------------
-  // TAP response
-  // ---------------------------------------------------------------------------
-  bgw_reg_rsp_t tap_rsp_d;
-
-  always_comb begin
-    tap_rsp_d = '0;
-    if (tap_serve && !acc_win_read) begin
-      tap_rsp_d.ready = 1'b1;
-      tap_rsp_d.err   = acc_err;
-      tap_rsp_d.rdata = (acc_write || acc_err) ? '0 : rd_data;
-    end else if (tap_in_window && win_ack_i) begin
-      tap_rsp_d.ready = 1'b1;
-      tap_rsp_d.rdata = win_rdata_i;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tap_rsp_q    <= '0;
-      tap_status_o <= '0;
-    end else begin
-      tap_rsp_q <= tap_rsp_d;
-      tap_status_o <= {
-        bisr_pass_o, bisr_done_o, boot_done, err_flag, image_valid_i, pass, done, busy
-      };
-    end
-  end
-
-  assign tap_rsp_o = tap_rsp_q;
-
-  // ---------------------------------------------------------------------------
-  // Unused inputs
-  // ---------------------------------------------------------------------------
-  logic unused_inputs;
-
-  assign unused_inputs = ^pprot_i;
+  // A window read is answered from win_rdata_i when the window acknowledges
+  // it, so it takes the port's path for later reads.
+  bgw_reg_port #(
+      .ApbAddrW (RegAddrW),
+      .StatusW  (TapStatusW),
+      .LateReads(1'b1)
+  ) u_port (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .psel_i       (psel_i),
+      .penable_i    (penable_i),
+      .pwrite_i     (pwrite_i),
+      .paddr_i      (paddr_i),
+      .pwdata_i     (pwdata_i),
+      .pstrb_i      (pstrb_i),
+      .pprot_i      (pprot_i),
+      .prdata_o     (prdata_o),
+      .pready_o     (pready_o),
+      .pslverr_o    (pslverr_o),
+      .tap_req_i    (tap_req_i),
+      .tap_rsp_o    (tap_rsp_o),
+      .status_i     (tap_status),
+      .tap_status_o (tap_status_o),
+      .acc_valid_o  (acc_valid),
+      .acc_apb_o    (apb_access),
+      .acc_write_o  (acc_write),
+      .acc_addr_o   (acc_addr),
+      .acc_wdata_o  (acc_wdata),
+      .acc_strb_ok_o(acc_strb_ok),
+      .acc_err_i    (acc_err),
+      .rd_data_i    (rd_data),
+      .late_read_i  (acc_win_read),
+      .late_idle_i  (win_state_q == WinIdle),
+      .late_tap_i   (tap_in_window),
+      .late_done_i  (win_done),
+      .late_rdata_i (win_rdata_i)
+  );
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  // APB transfers
-  `BGW_ASSUME(m_apb_setup, psel_i && !penable_i |=> psel_i && penable_i, clk_i, rst_ni)
-  `BGW_ASSUME(m_apb_held,
-              psel_i && penable_i && !pready_o |=> psel_i && penable_i && $stable
-              (pwrite_i) && $stable(paddr_i) && $stable(pwdata_i) && $stable(pstrb_i), clk_i,
-              rst_ni)
-  `BGW_ASSERT(a_pslverr_ready, pslverr_o |-> pready_o, clk_i, rst_ni)
-  `BGW_ASSERT(a_pready_access, pready_o |-> psel_i && penable_i, clk_i, rst_ni)
-  `BGW_ASSERT(a_pready_pulse, pready_o |=> !pready_o, clk_i, rst_ni)
-  `BGW_ASSERT(a_apb_one_wait, apb_fire |=> pready_o, clk_i, rst_ni)
-  // The release edge samples the reset still low, so the antecedent carries it
-  `BGW_ASSERT(a_apb_setup_taken, rst_ni && psel_i && !penable_i |=> apb_req_q, clk_i, rst_ni)
-  `BGW_ASSERT(a_apb_req_access, apb_req_q |-> psel_i && penable_i, clk_i, rst_ni)
-  `BGW_ASSERT(
-      a_apb_req_matches,
-      apb_req_q |-> apb_write_q == pwrite_i && apb_addr_q == paddr_i && apb_wdata_q == pwdata_i && apb_strb_ok_q == (pstrb_i == '1),
-      clk_i, rst_ni)
-  `BGW_ASSERT(a_apb_win_answer, apb_win_done |=> pready_o && !pslverr_o, clk_i, rst_ni)
-  `BGW_ASSERT(a_apb_no_early_ready, psel_i && !penable_i |-> !pready_o, clk_i, rst_ni)
-  `BGW_ASSERT(a_prdata_idle, !pready_o |-> prdata_o == '0, clk_i, rst_ni)
-  `BGW_ASSERT(a_prdata_write, pready_o && pwrite_i |-> prdata_o == '0, clk_i, rst_ni)
-  `BGW_ASSERT(a_apb_wait_window, apb_wait_q |-> win_req_o && !win_tap_q, clk_i, rst_ni)
   `BGW_ASSERT(
       a_no_program_write_busy,
       commit && busy |-> !(sel_ctrl || sel_group_mask || sel_bg_mask || sel_prog_len || sel_elem),
@@ -671,16 +573,9 @@ module bgw_regs
                           (win_word_o), clk_i, rst_ni)
   `BGW_ASSERT(a_win_ack_with_req, win_ack_i |-> win_req_o, clk_i, rst_ni)
   `BGW_ASSERT(a_win_macro_range, win_req_o |-> win_macro_o <= MacroW'(NumMacros - 1), clk_i, rst_ni)
-  `BGW_ASSERT(a_tap_rsp_pulse, tap_rsp_o.ready |=> !tap_rsp_o.ready, clk_i, rst_ni)
-  `BGW_ASSERT(a_tap_rsp_requested, tap_rsp_o.ready |-> tap_req_i.valid, clk_i, rst_ni)
-  `BGW_ASSERT(a_tap_req_held, tap_req_i.valid && !tap_rsp_o.ready |=> tap_req_i.valid && $stable
-                              (tap_req_i), clk_i, rst_ni)
-  `BGW_ASSERT_KNOWN(a_pready_known, pready_o, clk_i, rst_ni)
   `BGW_ASSERT_KNOWN(a_irq_known, irq_o, clk_i, rst_ni)
   `BGW_ASSERT_KNOWN(a_win_req_known, win_req_o, clk_i, rst_ni)
-  `BGW_ASSERT_KNOWN(a_tap_ready_known, tap_rsp_o.ready, clk_i, rst_ni)
 
-  `BGW_COVER(c_apb_tap_meet, apb_access && tap_req_i.valid, clk_i, rst_ni)
   `BGW_COVER(c_win_wait_apb, apb_access && acc_win_read && win_tap_q && win_req_o, clk_i, rst_ni)
 
 endmodule
