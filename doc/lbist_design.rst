@@ -18,7 +18,8 @@ of logic.
 ===================  ==================  ===================================================
 Unit                 Clock               Role
 ===================  ==================  ===================================================
-``bgw_lb_regs``      core                APB4 slave, TAP register port, registers, boot start
+``bgw_lb_regs``      core                Registers, access rules, boot start, with the APB4
+                                         slave and TAP register port of ``bgw_reg_port``
 ``bgw_lb_seq``       core                Quiesce, run phases, counts, compare, abort
 ``bgw_lb_occ``       core, drives scan   Gates, multiplexer, owners, tester capture bursts
 ``bgw_lb_decomp``    scan                LFSR, injection, phase shifter, chain inputs
@@ -90,7 +91,10 @@ only the pulses of the table produce in LBIST mode. ``scan_en`` drives
 ``mode_o`` and ``mask_o`` are core registers read by the scan units without
 synchronization. They change only while no run is active and, for the tester
 modes, while ``test_clk_i`` is low, so the paths are timed as one clock in
-LBIST mode and are false paths in the tester modes.
+LBIST mode and are false paths in the tester modes. ``mode_o`` shows a tester
+mode as functional from the edge at which ``slice_in_reset_i`` rises, one edge
+before the mode register itself is cleared, so that a read and the scan units
+agree with the specification's window of a slice reset.
 
 3 Clocking
 ==========

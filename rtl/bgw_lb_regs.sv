@@ -309,9 +309,15 @@ module bgw_lb_regs
     end
   end
 
+  // The register returns to functional one edge after the core sees the slice
+  // reset, so the mode seen by the units and by a read is masked from that edge
+  lb_mode_e mode_view;
+
+  assign mode_view = (slice_in_reset_i && is_tester_mode(mode_q)) ? LbModeFunc : mode_q;
+
   assign cfg_o  = cfg_q;
   assign mask_o = mask_q;
-  assign mode_o = mode_q;
+  assign mode_o = mode_view;
 
   // ---------------------------------------------------------------------------
   // Run control
@@ -342,7 +348,7 @@ module bgw_lb_regs
 
   assign boot_start = boot_armed_q && boot_en_i;
   assign busy       = busy_q || boot_start;
-  assign mode_read  = boot_start ? LbModeLbist : mode_q;
+  assign mode_read  = boot_start ? LbModeLbist : mode_view;
   assign run_start  = start_accept || boot_start;
   assign run_end    = seq_status_i.done;
 
@@ -583,6 +589,7 @@ module bgw_lb_regs
               clk_i, rst_ni)
   `BGW_ASSERT(a_no_tester_mode_slice_reset, slice_in_reset_i |=> !is_tester_mode(mode_q), clk_i,
               rst_ni)
+  `BGW_ASSERT(a_no_tester_mode_seen, slice_in_reset_i |-> !is_tester_mode(mode_o), clk_i, rst_ni)
   `BGW_ASSERT(a_boot_kept, lbist_done_o |=> lbist_done_o && $stable(lbist_pass_o), clk_i, rst_ni)
   `BGW_ASSERT(a_pass_fail_exclusive, !(pass_q && fail_q), clk_i, rst_ni)
 

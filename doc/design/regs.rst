@@ -3,11 +3,13 @@ Register file and session scheduler
 =====================================
 
 ``bgw_regs`` holds the register map, serves the APB slave and the TAP's
-register-access port, and runs every command. It is built from three modules:
-``bgw_regs`` (access arbitration, address decode, configuration registers,
-interrupt and repair window), ``bgw_sched`` (command sequencing, sessions,
-repair commands, abort and boot) and ``bgw_sched_track`` (session boundaries
-on the test path and the ``CYCLES`` count).
+register-access port, and runs every command. It is built from four modules:
+``bgw_reg_port`` (the APB slave, the TAP port and their arbitration, shared
+with the logic test subsystem's register file), ``bgw_regs`` (address decode,
+configuration registers, interrupt and repair window), ``bgw_sched`` (command
+sequencing, sessions, repair commands, abort and boot) and
+``bgw_sched_track`` (session boundaries on the test path and the ``CYCLES``
+count).
 
 1 Register access
 =================
