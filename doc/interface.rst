@@ -1,6 +1,6 @@
-=====================================
+======================================
 Bangweulu-BISR interface specification
-=====================================
+======================================
 
 Bangweulu-BISR tests and repairs the 136 SRAM macros of one last-level-cache
 slice. This document specifies everything that is seen at the ports of

@@ -1,6 +1,6 @@
-=====================================================
+======================================================
 Bangweulu-BISR logic test subsystem: microarchitecture
-=====================================================
+======================================================
 
 The subsystem is built from five units around ``bgw_lb_pkg``, the clock
 wrappers and a second instance of ``bgw_tap``. The register file holds the
@@ -91,10 +91,11 @@ only the pulses of the table produce in LBIST mode. ``scan_en`` drives
 ``mode_o`` and ``mask_o`` are core registers read by the scan units without
 synchronization. They change only while no run is active and, for the tester
 modes, while ``test_clk_i`` is low, so the paths are timed as one clock in
-LBIST mode and are false paths in the tester modes. ``mode_o`` shows a tester
-mode as functional from the edge at which ``slice_in_reset_i`` rises, one edge
-before the mode register itself is cleared, so that a read and the scan units
-agree with the specification's window of a slice reset.
+LBIST mode and are false paths in the tester modes. The one exception is a
+slice reset, which holds the slice's registers in reset. ``mode_o`` then shows
+a tester mode as functional from the edge at which ``slice_in_reset_i`` rises,
+one edge before the mode register itself is cleared, so that a read and the
+scan units agree with the specification's window of a slice reset.
 
 3 Clocking
 ==========

@@ -105,7 +105,8 @@ APB follows the convention of ``bgw_top``. Every APB output is driven from a
 register. The request is registered in the setup phase, the access is
 performed in the first cycle of the access phase, and the transfer completes
 in the next cycle with ``pready_o`` high, so every transfer has exactly one
-wait state. A write takes effect at the edge at which ``pready_o`` rises,
+wait state, except a transfer open when the core reset ends, which follows
+the rules of ``bgw_top``. A write takes effect at the edge at which ``pready_o`` rises,
 called the edge at which the write is performed. ``prdata_o`` is zero for a
 write, for an access with ``PSLVERR`` and in every cycle in which
 ``pready_o`` is low.
@@ -140,9 +141,9 @@ Held             stopped low
 The slice is taken at the edge after a run's quiesce acknowledge is seen
 (``e0+1``, section 5.2) or after a tester mode write is performed (``w+1``,
 section 6.5). ``test_mode_o`` then rises and stays high, and the functional
-owner returns only through ``slice_rst_ni``. When a run ends, is aborted or
-is stopped by a core reset, and when a tester mode is left or stopped by a
-core reset, the owner becomes Held.
+owner returns only through ``slice_rst_ni``. When a run that took the slice
+ends, is aborted or is stopped by a core reset, and when a tester mode is
+left or stopped by a core reset, the owner becomes Held.
 
 3.2 Resets
 ----------
@@ -159,28 +160,29 @@ A core reset alone stops the sequencer and any capture burst, lowers
 only while their clocks are low, so no pulse is cut short. A slice that was
 taken stays taken: ``test_mode_o`` stays high and ``scan_clk_o`` stays low
 until ``slice_rst_ni`` is asserted. A slice that was not taken keeps its
-functional clock, also when the core reset asserts between ``e0`` or ``w``
-and the edge that would have taken it. With ``boot_en_i`` high at the release, the boot run starts
+functional clock, also when the core reset asserts between ``e0`` and
+``e0+1``, or between ``w`` and ``w+1``. With ``boot_en_i`` high at the release, the boot run starts
 (section 5.4). While the core is in reset ``pready_o`` is low, so no APB
 transfer completes. A TAP register access follows the rules of ``bgw_top``
 for a core reset: one pending during the reset completes with the error
-status 64 core cycles after it ends and is not performed. An access that was
-performed before the reset asserted, but whose result had not yet reached the
-TAP, also completes with the error status. Its write took effect, so a tester
-mode write performed at ``w`` with the reset after edge ``w+1`` leaves the
-slice taken, while ``MODE`` returns to functional with the reset.
+status 64 core cycles after it ends and is not performed. An access that the
+core performed before the reset asserted, but whose result had not yet
+reached the TAP, completes in the same way and has taken effect. A tester
+mode write performed at ``w`` with the reset after edge ``w+1`` therefore
+leaves the slice taken, while ``MODE`` returns to functional with the reset.
 
 A slice reset alone returns the clock controller to functional clocking with
 the core gate enabled at once, lowers ``test_mode_o``, and moves the
 multiplexer to the core clock. This is safe even during a pulse, because the
 slice's registers are held in reset. The core side sees the slice reset
 through a synchronizer. A run in progress, the quiesce wait included, ends
-with ``ERROR.CODE = SLICE_RESET`` (section 6.4), and a tester mode in
+with ``ERROR.CODE = SLICE_RESET`` if the reset falls before the run's last
+unload edge (section 6.4), and a tester mode in
 ``MODE`` returns to functional. The LBIST mode stays.
 
-The core side reads ``test_mode_o`` through a synchronizer of the same depth,
-which the core reset does not clear, so the sequencer and
-``STATUS.TEST_MODE`` follow ``test_mode_o`` two core edges late. A ``START``
+The core side reads ``test_mode_o`` through a two-flop synchronizer, which
+the core reset does not clear. The sequencer and ``STATUS.TEST_MODE`` see a
+change of ``test_mode_o`` at the second core edge after it. A ``START``
 taken at the first or second core edge after ``slice_rst_ni`` falls therefore
 still skips the handshake if the slice was taken, and the run ends with
 ``SLICE_RESET``. Through a core reset the synchronizer keeps following
@@ -263,13 +265,14 @@ and whenever no run is active in LBIST mode, ``scan_en_o`` is low.
 
 A ``START`` command (section 6.3) in LBIST mode runs one pass of ``P``
 patterns. The sequencer takes the command at the edge after the write is
-performed. If ``test_mode_o`` is low it raises ``quiesce_req_o`` after that
+performed. If the core's view of ``test_mode_o`` (section 3.2) is low, it
+raises ``quiesce_req_o`` after that
 edge and samples ``quiesce_ack_i`` at each of the next ``Q`` edges, while the
 slice keeps its functional clock. ``e0`` is the first of these edges at which
 ``quiesce_ack_i`` is high. If none is, the run ends at the edge after the last
 sample with ``ERROR.CODE = TIMEOUT``, ``test_mode_o`` stays low and the slice
-is not taken. If ``test_mode_o`` is already high when the command is taken, the
-handshake is skipped and ``e0`` is the edge at which the command is taken.
+is not taken. If the core's view of ``test_mode_o`` is already high when the
+command is taken, the handshake is skipped and ``e0`` is the edge at which the command is taken.
 
 5.2 Run sequence
 ----------------
@@ -278,26 +281,26 @@ Edges are counted from ``e0``. The value of ``scan_en_o`` given for edge
 ``n`` is the value that the port holds in the cycle that ends at edge ``n``,
 so it is the value that the slice samples at a pulse at ``n``.
 
-==================================  ========================  =====  ========  ================
-Edges (relative to ``e0``)          Pulse                     Scan   LFSR      MISR
-                                                              en
-==================================  ========================  =====  ========  ================
-1                                   if the slice had its      0      hold      hold
-                                    functional clock
-2, 3                                none                      0      hold      hold
-4 (init)                            yes                       1      ← SEED    ← 0
-5 to 4 + SD (first load)            at ``4 + jD``,            1      step      hold
-                                    ``j`` = 1 to S
-For pattern ``p`` = 1 to P,         (relative to ``b``)
+======================================  ========================  =====  ========  ================
+Edges (relative to ``e0``)              Pulse                     Scan   LFSR      MISR
+                                                                  en
+======================================  ========================  =====  ========  ================
+1                                       if the slice had its      0      hold      hold
+                                        functional clock
+2, 3                                    none                      0      hold      hold
+4 (init)                                yes                       1      ← SEED    ← 0
+5 to 4 + SD (first load)                at ``4 + jD``,            1      step      hold
+                                        ``j`` = 1 to S
+For pattern ``p`` = 1 to P,             (relative to ``b``)
 ``b = 4 + SD + (p-1)(SD + 2G + K)``
-b+1 to b+G (settle)                 none                      0      hold      hold
-b+G+1 to b+G+K (capture)            every edge                0      hold      hold
-b+G+K+1 to b+2G+K (settle)          none                      0      hold      hold
-b+2G+K+1 to b+2G+K+SD (unload)      at ``b+2G+K+jD``,         1      step      compact
-                                    ``j`` = 1 to S
-E+1 (``E = 4 + SD + P(SD+2G+K)``)   none                      0      hold      hold
-E+2 (done)                          none                      0      hold      hold
-==================================  ========================  =====  ========  ================
+b+1 to b+G (settle)                     none                      0      hold      hold
+b+G+1 to b+G+K (capture)                every edge                0      hold      hold
+b+G+K+1 to b+2G+K (settle)              none                      0      hold      hold
+b+2G+K+1 to b+2G+K+SD (unload)          at ``b+2G+K+jD``,         1      step      compact
+                                        ``j`` = 1 to S
+E+1 (``E = 4 + SD + P(SD+2G+K)``)       none                      0      hold      hold
+E+2 (done)                              none                      0      hold      hold
+======================================  ========================  =====  ========  ================
 
 ``test_mode_o`` rises after edge ``e0+1``. At edge ``E+2`` the run ends:
 ``STATUS.DONE`` is set, with ``PASS`` if the MISR equals ``EXPECT`` and
@@ -365,33 +368,33 @@ The registers are 32 bits wide and are reached from APB and from the TAP's
 register-access instruction at the same offsets. A TAP address of 0x100 or
 above is unmapped.
 
-==========  =================  ======  =============  ==========================================
-Offset      Name               Access  Reset          Description
-==========  =================  ======  =============  ==========================================
-0x00        ``ID``             RO      0x42474C01     Subsystem identification
-0x04        ``MODE``           RW      0              Bits 1:0, section 6.5
-0x08        ``CMD``            WO      0              Command, reads as zero
-0x0C        ``STATUS``         RO      0              Run state and outcome
-0x10        ``ERROR``          RO      0              Bits 2:0 ``CODE``, section 6.4
-0x14        ``SEED_LO``        RW      ``BootSeed``   LFSR seed, bits 31:0
-0x18        ``SEED_HI``        RW      ``BootSeed``   LFSR seed, bits 63:32
-0x1C        ``PATTERNS``       RW      parameter      Bits 23:0, ``P``
-0x20        ``SHIFT_LEN``      RW      parameter      Bits 10:0, ``S``
-0x24        ``CLOCKING``       RW      parameters     ``DIVIDER``, ``CAPTURE``, ``SETTLE``
-0x28        ``QUIESCE_TIMEOUT`` RW     parameter      Bits 15:0, ``Q``
-0x2C        ``EXPECT_LO``      RW      ``BootExpect`` Expected signature, bits 31:0
-0x30        ``EXPECT_HI``      RW      ``BootExpect`` Expected signature, bits 63:32
-0x34        ``MISR_LO``        RO      0              MISR, bits 31:0
-0x38        ``MISR_HI``        RO      0              MISR, bits 63:32
-0x3C        ``PATTERNS_DONE``  RO      0              Bits 23:0, section 5.2
-0x40        ``CYCLES_LO``      RO      0              Run length, bits 31:0
-0x44        ``CYCLES_HI``      RO      0              Run length, bits 39:32 in bits 7:0
-0x48        ``IRQ_STATUS``     RW1C    0              Interrupt causes
-0x4C        ``IRQ_ENABLE``     RW      0              Interrupt enables
-0x50        ``MASK0``          RW      ``BootMask``   Chains 31 to 0, one bit each
-...         ...                ...     ...            ...
-0x6C        ``MASK7``          RW      ``BootMask``   Chains 255 to 224
-==========  =================  ======  =============  ==========================================
+==========  ===================  ======  ===============  ==========================================
+Offset      Name                 Access  Reset            Description
+==========  ===================  ======  ===============  ==========================================
+0x00        ``ID``               RO      0x42474C01       Subsystem identification
+0x04        ``MODE``             RW      0                Bits 1:0, section 6.5
+0x08        ``CMD``              WO      0                Command, reads as zero
+0x0C        ``STATUS``           RO      0                Run state and outcome
+0x10        ``ERROR``            RO      0                Bits 2:0 ``CODE``, section 6.4
+0x14        ``SEED_LO``          RW      ``BootSeed``     LFSR seed, bits 31:0
+0x18        ``SEED_HI``          RW      ``BootSeed``     LFSR seed, bits 63:32
+0x1C        ``PATTERNS``         RW      parameter        Bits 23:0, ``P``
+0x20        ``SHIFT_LEN``        RW      parameter        Bits 10:0, ``S``
+0x24        ``CLOCKING``         RW      parameters       ``DIVIDER``, ``CAPTURE``, ``SETTLE``
+0x28        ``QUIESCE_TIMEOUT``  RW      parameter        Bits 15:0, ``Q``
+0x2C        ``EXPECT_LO``        RW      ``BootExpect``   Expected signature, bits 31:0
+0x30        ``EXPECT_HI``        RW      ``BootExpect``   Expected signature, bits 63:32
+0x34        ``MISR_LO``          RO      0                MISR, bits 31:0
+0x38        ``MISR_HI``          RO      0                MISR, bits 63:32
+0x3C        ``PATTERNS_DONE``    RO      0                Bits 23:0, section 5.2
+0x40        ``CYCLES_LO``        RO      0                Run length, bits 31:0
+0x44        ``CYCLES_HI``        RO      0                Run length, bits 39:32 in bits 7:0
+0x48        ``IRQ_STATUS``       RW1C    0                Interrupt causes
+0x4C        ``IRQ_ENABLE``       RW      0                Interrupt enables
+0x50        ``MASK0``            RW      ``BootMask``     Chains 31 to 0, one bit each
+...         ...                  ...     ...              ...
+0x6C        ``MASK7``            RW      ``BootMask``     Chains 255 to 224
+==========  ===================  ======  ===============  ==========================================
 
 ``MASKk`` bit ``b`` masks chain ``32k+b``. With ``boot_en_i`` high at the
 release of the core reset, ``MODE`` reads 1 from the first cycle.
@@ -441,7 +444,8 @@ the whole written word with the codes. The access rules are the following.
 
 - While ``BUSY`` is set, a ``START``, and a write to ``MODE``, ``SEED_LO`` to
   ``EXPECT_HI`` or ``MASK0`` to ``MASK7``, completes with ``PSLVERR`` and
-  changes nothing.
+  changes nothing. This holds for a write performed at the edge at which
+  ``DONE`` is set, and such writes are accepted from the next edge.
 - A ``START`` while ``MODE`` is not LBIST completes with ``PSLVERR``, starts
   nothing and sets ``ERROR.CODE = MODE``.
 - A ``START`` with a field out of range completes with ``PSLVERR``, starts
@@ -474,19 +478,20 @@ Code  Name              Meaning
 
 A run that ends with ``TIMEOUT`` or ``SLICE_RESET`` sets ``DONE``,
 ``IRQ_STATUS.DONE`` and ``IRQ_STATUS.ERROR``, and neither ``PASS`` nor
-``FAIL``. A slice reset ends the run at the latest at the fourth core edge
-after ``slice_rst_ni`` falls, and ``scan_en_o`` and ``quiesce_req_o`` are low
-from that edge. A slice reset that falls before the last unload edge ``E``
+``FAIL``. A slice reset that falls during a run ends it at the latest at the
+fourth core edge after ``slice_rst_ni`` falls, and ``scan_en_o`` and
+``quiesce_req_o`` are low from that edge. A slice reset that falls before the last unload edge ``E``
 ends the run with ``SLICE_RESET``, even when ``DONE`` is set at ``E+2``. One
 that falls after edge ``E`` leaves the run's own outcome, because the MISR is
-then complete. The sequencer sees a slice reset at the second edge after it
-falls, so a run that an ``ABORT`` or the quiesce timeout ends before then
-keeps that outcome. ``CYCLES`` then holds the edges from ``e0`` to the edge at
+then complete. The sequencer acts on a slice reset from the third core edge
+after it falls, and a slice reset outranks an ``ABORT`` or the last quiesce
+sample at the same edge. A run that an ``ABORT`` or the quiesce timeout ends
+before that edge keeps that outcome. ``CYCLES`` then holds the edges from ``e0`` to the edge at
 which ``DONE`` is set, or zero before ``e0``.
 
-The core sees the slice reset through a synchronizer, from the second core
-edge after ``slice_rst_ni`` falls to the fourth after it rises, and "while the
-slice is in reset" means that window. A ``START`` taken in that window starts
+The core sees the slice reset through a synchronizer. It acts on the reset at
+the core edges from the third after ``slice_rst_ni`` falls to the fourth
+after it rises, and "while the slice is in reset" means those edges. A ``START`` taken in that window starts
 a run that ends with ``SLICE_RESET`` before ``e0``, with ``CYCLES`` zero.
 
 6.5 Modes
@@ -501,7 +506,7 @@ be written only through the TAP, and an APB write of 2 or 3 completes with
 (section 6.3).
 
 Entering a tester mode takes the slice. With the write performed at edge
-``w``, the last functional pulse can fall at edge ``w+1``, ``test_mode_o``
+``w``, the last functional pulse can be at edge ``w+1``, ``test_mode_o``
 rises after edge ``w+1``, the multiplexer moves to the tester clock at edge
 ``w+3``, and the tester gate passes ``test_clk_i`` from edge ``w+4``. Leaving a
 tester mode turns the tester gate off after edge ``w+1``, ends a capture burst
@@ -547,7 +552,7 @@ are the following.
   of edge ``N - j``.
 - Capture: after the last shift edge of a pattern the tester lowers
   ``tester_se_i`` while ``test_clk_i`` is low and keeps both low for at least
-  ``G + K + 10`` core cycles (30 ns at the defaults), with ``G`` and ``K`` as
+  ``G + K + 10`` core cycles (16 cycles at the defaults), with ``G`` and ``K`` as
   the burst uses them. The fall of
   ``tester_se_i`` passes a two-flop synchronizer. If ``a`` is the first core
   edge after the fall, the multiplexer moves to the core clock at edge
