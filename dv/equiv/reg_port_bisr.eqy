@@ -2,10 +2,10 @@
 # reg_port_bisr.eqy
 # Memory BISR register file against its earlier revision
 # =============================================================================
-# Run in a folder holding the earlier RTL as gold/ and the current RTL as
-# gate/ (make prove-reg-port-bisr). Every register starts at its reset value
-# and the rest start free, so the proof covers every run from reset, with
-# reset again at any time.
+# Run in a folder holding the RTL before the shared port as gold/ and the
+# RTL that introduced it as gate/ (make prove-reg-port-bisr). Every
+# register starts at its reset value and the rest start free, so the proof
+# covers every run from reset, with reset again at any time.
 
 [gold]
 read_slang -I gold -D SYNTHESIS gold/bgw_pkg.sv gold/bgw_sched_track.sv gold/bgw_sched.sv gold/bgw_regs.sv --top bgw_regs

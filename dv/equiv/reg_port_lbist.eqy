@@ -2,10 +2,10 @@
 # reg_port_lbist.eqy
 # Logic test register file against its earlier revision
 # =============================================================================
-# Run in a folder holding the earlier RTL as gold/ and the current RTL as
-# gate/ (make prove-reg-port-lbist). Every register starts at its reset value
-# and the rest start free, so the proof covers every run from reset, with
-# reset again at any time.
+# Run in a folder holding the RTL before the shared port as gold/ and the
+# RTL that introduced it as gate/ (make prove-reg-port-lbist). Every
+# register starts at its reset value and the rest start free, so the proof
+# covers every run from reset, with reset again at any time.
 
 [gold]
 read_slang -I gold -D SYNTHESIS gold/bgw_pkg.sv gold/bgw_lb_pkg.sv gold/bgw_lb_regs.sv --top bgw_lb_regs
