@@ -23,6 +23,7 @@ include formal/formal.mk
 include formal/lbist_formal.mk
 include dv/coverage/coverage.mk
 include dv/coverage/lbist.mk
+include dv/equiv/reg_port.mk
 
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/bgw_lint.vlt
 SLANG_LINT     := slang -Irtl --error-limit=50
@@ -70,6 +71,7 @@ SUITES :=
 
 define suite
 SUITES += $(1)
+BISR_SUITES += $(1)
 .PHONY: test-$(1)
 test-$(1):
 	$$(call sim_cocotb,$(BUILD)/$(1),$(2),$(3),$(RTL_FILES) $(call cover_files,$(4)) $(4),$(SEED),$(5))

@@ -69,7 +69,7 @@ $(1)/Vtop: $(RTL_FILES) $(filter %.sv,$(3)) $(call cover_files,$(3)) $(COV_MAIN)
 	  $(COV_MAIN) > $(1)/verilator.log 2>&1 && \
 	$(MAKE) -s -C $(1) -j$(COV_CXX_JOBS) -f Vtop.mk $(call cov_opt,$(2)) Vtop > $(1)/compile.log 2>&1; \
 	status=$$$$?; echo $$$$(( $$$$(date +%s) - start )) > $(1)/build.time; \
-	if [ $$$$status -ne 0 ]; then tail -20 $(1)/verilator.log $(1)/compile.log; exit 1; fi
+	if [ $$$$status -ne 0 ]; then tail -n 20 $(1)/verilator.log $(1)/compile.log; exit 1; fi
 endef
 
 # $(call cov_suite,name,toplevel,test modules,sources and parameters,test filter)
@@ -96,7 +96,8 @@ endef
 # Suites in parallel, then merge, report and check. coverage-top runs the
 # unit suites and the slice suites of COV_SLICE_SUITES, which between them
 # must reach every RTL file and every cover point of the test plan.
-# coverage-slice runs every suite, coverage-units the unit suites alone.
+# coverage-slice runs every suite of the memory BISR on a slice model with
+# collars on every group, coverage-units the unit suites alone.
 # -----------------------------------------------------------------------------
 .PHONY: coverage coverage-top coverage-slice coverage-units
 
@@ -134,7 +135,7 @@ coverage-slice:
 
 .PHONY: coverage-every
 coverage-every:
-	$(call cov_all,$(SUITES) $(COV_EXTRA_SUITES),slice)
+	$(call cov_all,$(BISR_SUITES) $(COV_EXTRA_SUITES),slice)
 
 coverage-units:
 	$(call cov_all,$(COV_UNIT_SUITES),units)

@@ -38,7 +38,7 @@ TARGET_BRANCHES = 90.0
 
 # Files of each unit, by name prefix; the first match wins
 UNITS = [
-    ("bgw_regs", ("bgw_regs", "bgw_sched")),
+    ("bgw_regs", ("bgw_regs", "bgw_reg_port", "bgw_sched")),
     ("bgw_march", ("bgw_march",)),
     ("bgw_collar", ("bgw_collar",)),
     ("bgw_collect", ("bgw_collect",)),

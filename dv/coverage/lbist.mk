@@ -50,7 +50,7 @@ $(LB_RUNTIME)/stamp: $(LB_COV_MAIN) $(CURDIR)/dv/coverage/lbist.mk
 	@$(LB_VERILATOR) $(LB_COV_FLAGS) -Mdir $(LB_RUNTIME) --top-module bgw_clk_mux \
 	  $(RTL_DIR)/bgw_clk_mux.sv $(LB_COV_MAIN) > $(LB_RUNTIME)/verilator.log 2>&1
 	@$(MAKE) -s -C $(LB_RUNTIME) -j$(LB_COV_CXX_JOBS) -f Vtop.mk $(LB_COV_OPT) \
-	  $(LB_RUNTIME_OBJS) > $(LB_RUNTIME)/compile.log 2>&1 || (tail -20 $(LB_RUNTIME)/compile.log; exit 1)
+	  $(LB_RUNTIME_OBJS) > $(LB_RUNTIME)/compile.log 2>&1 || (tail -n 20 $(LB_RUNTIME)/compile.log; exit 1)
 	@touch $@
 
 define lb_cov_build
@@ -68,7 +68,7 @@ $(1)/Vtop: $(LBIST_FILES) $(filter %.sv,$(3)) $(call lb_cover,$(2)) $(LB_RUNTIME
 	cp $(addprefix $(LB_RUNTIME)/,$(LB_RUNTIME_OBJS)) $(1)/ && \
 	$(MAKE) -s -C $(1) -j$(LB_COV_CXX_JOBS) -f Vtop.mk $(LB_COV_OPT) Vtop > $(1)/compile.log 2>&1; \
 	status=$$$$?; echo $$$$(( $$$$(date +%s) - start )) > $(1)/build.time; \
-	if [ $$$$status -ne 0 ]; then tail -20 $(1)/verilator.log $(1)/compile.log; exit 1; fi
+	if [ $$$$status -ne 0 ]; then tail -n 20 $(1)/verilator.log $(1)/compile.log; exit 1; fi
 endef
 
 # -----------------------------------------------------------------------------

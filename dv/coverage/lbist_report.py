@@ -51,7 +51,7 @@ TARGET_LINES = 90.0
 TARGET_BRANCHES = 90.0
 
 # Files of the subsystem in its file list, by name
-SUBSYSTEM = re.compile(r"^(bgw_lb_\w+|bgw_lbist_top|bgw_clk_gate|bgw_clk_mux)\.sv$")
+SUBSYSTEM = re.compile(r"^(bgw_lb_\w+|bgw_lbist_top|bgw_reg_port|bgw_clk_gate|bgw_clk_mux)\.sv$")
 COVER_FILE = "bgw_cover_lbist.sv"
 
 # Files that give Verilator no line or branch point at all
