@@ -97,7 +97,8 @@ uses `sw/bgw_regs.h`.
 - Clock controller with a latch-based gate on the core clock and one on the
   tester clock, and a clock multiplexer whose select changes only while both
   gated clocks are low. The slice-side state is reset only by the slice's own
-  reset, so a core reset never releases a slice that holds test data.
+  reset, so a core reset never releases a slice that holds test data, and the
+  core reads it only through a synchronizer.
 - 64-bit internal-form LFSR (x^64 + x^61 + x^34 + x^9 + 1) with eight channel
   injectors, and a phase shifter that XORs five LFSR bits for each chain from
   a generated table in which no chain repeats another and none is the sum of
@@ -110,6 +111,8 @@ uses `sw/bgw_regs.h`.
 - Boot run at reset release with every configuration register's reset value
   a parameter of the top, abort, and the errors of the specification with
   `PSLVERR`, error codes and an interrupt.
+- APB4 slave and TAP register port in one module, `bgw_reg_port`, which the
+  register files of both tops share.
 
 Its interface specification is `doc/lbist_interface.rst`, the
 microarchitecture and test plan are `doc/lbist_design.rst`, and software uses
@@ -149,7 +152,7 @@ It runs the following targets side by side:
   reset;
 - `make mutants`: the deliberate one-line test bugs of
   `dv/mutants/mutants.tsv` (memory BISR) and `dv/mutants/mutants_lbist.tsv`
-  (logic test subsystem), 30 each, every one applied to a copy of the RTL;
+  (logic test subsystem), 30 and 36 rows, every one applied to a copy of the RTL;
 - `make formal` and `make formal-lbist`: the SymbiYosys proofs of `formal/`
   for the memory BISR and for the logic test subsystem;
 - `make coverage` and `make coverage-lbist`: line and branch coverage under
@@ -164,18 +167,24 @@ Outside CI run `make synth` (synthesis of the top, the units and the collars),
 of each unit and of the logic test subsystem, with each routed netlist proved
 equal to the RTL), `make equiv` (equivalence of each synthesized unit),
 `make gate` and `make gate-lbist` (gate-level simulation of the synthesized
-netlists), `make coverage-slice` (coverage of every suite), `make prove-m26`
-and `make prove-lbist-mutants` (equivalence proofs of surviving mutants).
+netlists), `make coverage-top` (coverage with the slice suites, see the known
+issues), `make prove-m26` and `make prove-lbist-mutants` (equivalence proofs
+of surviving mutants) and `make prove-reg-port` (both register files before
+and after they took the shared port, proved equal).
 
 ## State of this revision
 
 The memory BISR block was released as 1.0 and has since gained a registered
-spares handshake between collection and the repair unit. The logic test
-subsystem is new in this revision. Every feature of both lists above is in
-the RTL and tested at its top level. The measured results follow, each with
-the make target that measured it, and the known issues close the page. None
-of the known issues is a data corruption or a hang. The checks that were not
-run, or ran only in part, are stated in the known issues.
+spares handshake between collection and the repair unit, and its register file
+now takes its APB and TAP access through the port module it shares with the
+logic test subsystem, proved equal to its earlier revision. The logic test
+subsystem is new in this revision. Every feature of both lists above is in the
+RTL and tested at its top level. The measured results follow, each with the
+make target that measured it, and the known issues close the page. No test
+shows a data corruption or a hang. One known issue found by reading, a core
+reset next to a clock edge in the logic test clock controller, could cut a
+clock pulse. The checks that were not run, or ran only in part, are stated in
+the known issues.
 
 ## Measured results
 
@@ -183,7 +192,7 @@ The test suites give the figures below, on the RTL of this revision.
 
 | Figure | Target | Result |
 |---|---|---|
-| Tests of the memory BISR | `make test` (suites of `dv/suites.mk`) | 238 passed, 0 failed, 36 suites in release 1.0's full run and rerun. Every slice suite, `collect`, `collect_small`, `repair_unit`, `regs_unit`, `analyze`, `formal_collect` and `formal_signature` passed with the registered spares handshake before the coverage harness's changes to `tb_slice` were merged; the unit suites passed under coverage after the merge; the full CI run of this revision did not finish (see the known issues) |
+| Tests of the memory BISR | `make test` (suites of `dv/suites.mk`) | 238 passed, 0 failed, 36 suites, in the full CI run of this revision |
 | March C- cycles, data group | `make test-slice_d1`, `test-slice_d3` | 10,247 at depth 1, 10,251 at depth 3 (10 x 1,024 + L) |
 | March C- cycles, tag group | `make test-slice_d1`, `test-slice_d3` | 20,487 at depth 1, 20,491 at depth 3 (10 x 2,048 + L) |
 | 14N and programmed algorithms | `make test-slice_d1`, `test-slice_d3` | CYCLES equal to ops + L on the data and the tag group |
@@ -196,8 +205,8 @@ The test suites give the figures below, on the RTL of this revision.
 | Search stopped at a cap of 12 cycles, 400 maps, seed 1 | `make test-analyze_cap` | 148 capped (17 with a repair, 131 irreparable), every repair sound by the exhaustive solver |
 | Abort placements against the run model | `make test-abort_d1`, `test-abort_d3` | 26 at each depth, all pass |
 | Functional reads checked under traffic | `make test-func_d1`, `test-func_d3` and their `_repair` suites | 1.1 to 2.5 million a test, no mismatch, hold window exact on all 136 macros |
-| Mutants (deliberate test bugs) of the memory BISR | `make mutants-bisr` | 29 killed, 1 waived as equivalent with its proof (`dv/mutants/mutants.tsv`), in release 1.0's runs |
-| CI run from a clean clone with an empty HOME | `.ci/run` | not complete for this revision: see the known issue on CI time |
+| Mutants (deliberate test bugs) of the memory BISR | `make mutants-bisr` | 29 killed, 1 waived as equivalent with its proof (`dv/mutants/mutants.tsv`), in the full CI run of this revision |
+| CI run from a clean clone with an empty HOME | `.ci/run` | passed in 3,452 s (57 min 32 s) on this 8-core machine, with layout and mutant runs outside CI sharing it for part of the time (aim 30 min, see the known issues) |
 
 Coverage of the unit suites under Verilator (`make coverage`) gives the
 figures below. Simulation-only blocks, constant functions and the defaults of
@@ -206,15 +215,15 @@ state-register cases are excluded, each by a rule with its reason in
 
 | Unit | Lines hit | Lines | % | Branches hit | Branches | % |
 |---|---|---|---|---|---|---|
-| `bgw_regs` with the scheduler | 430 | 434 | 99.1 | 201 | 205 | 98.0 |
+| `bgw_regs` with the scheduler and the shared port | 429 | 433 | 99.1 | 201 | 205 | 98.0 |
 | `bgw_march` | 104 | 104 | 100.0 | 43 | 43 | 100.0 |
 | `bgw_collar` | 94 | 94 | 100.0 | 29 | 29 | 100.0 |
-| `bgw_collect` | 522 | 527 | 99.1 | 127 | 129 | 98.4 |
+| `bgw_collect` | 520 | 523 | 99.4 | 122 | 123 | 99.2 |
 | `bgw_analyze` | 393 | 396 | 99.2 | 146 | 149 | 98.0 |
-| `bgw_repair` with fuse load and programming | 739 | 743 | 99.5 | 225 | 236 | 95.3 |
+| `bgw_repair` with fuse load and programming | 742 | 746 | 99.5 | 225 | 236 | 95.3 |
 | `bgw_tap_core` (`bgw_tap.sv` not measured) | 65 | 69 | 94.2 | 34 | 36 | 94.4 |
-| wrappers and packages (`bgw_top.sv`, `bgw_rst_sync.sv` not measured) | 17 | 23 | 73.9 | 6 | 10 | 60.0 |
-| Total | 2,364 | 2,390 | 98.9 | 811 | 837 | 96.9 |
+| wrappers and packages (`bgw_top.sv`, `bgw_rst_sync.sv` not measured) | 23 | 23 | 100.0 | 10 | 10 | 100.0 |
+| Total | 2,370 | 2,388 | 99.2 | 810 | 831 | 97.5 |
 
 Every cover point of the test plan in the unit scope is hit, absorption
 included. The 15 points bound into `bgw_tap` and `bgw_top` are built only in
@@ -253,13 +262,17 @@ its RTL. Slacks are in picoseconds.
 
 The rows of `bgw_regs`, `bgw_repair` and `bgw_collect` were laid out again
 after the spares handshake between collection and the repair unit became
-registered, and the others are from the release's run.
+registered, and the others are from the release's run. The register file was
+laid out before it took the shared port module `bgw_reg_port`. `make
+prove-reg-port` proves the register file with the port equal to that revision
+at every output from reset, and it was not laid out again.
 
 Synthesis of the whole top with the ASAP7 slow-corner RVT libraries at 600 MHz
 (`make synth-top`) gives 466,710 cells, 66,919 of them registers, and meets
 1,667 ps with 11 ps to spare by the synthesis tool's estimate with wires,
 clock tree and port buffers. Its worst path runs in collection (`lookup_row_q`
-to `b_row_count_q`).
+to `b_row_count_q`). This run, like the layouts, predates the shared register
+port.
 
 The equivalence checker and the gate-level runs give the results below. They
 were run on release 1.0's RTL and not again after the spares handshake
@@ -282,7 +295,7 @@ from the reference model `dv/model/lbist_model.py` and the GF(2) encoder
 
 | Figure | Target | Result |
 |---|---|---|
-| Tests of the subsystem | `make test` (suites of `dv/suites_lbist_*.mk`) | 130 passed, 0 failed, 28 suites |
+| Tests of the subsystem | `make test` (suites of `dv/suites_lbist_*.mk`) | 181 passed, 0 failed, 43 suites, in the full CI run of this revision |
 | Run length against `4 + P(SD + 2G + K) + SD + 2`, quiesce latencies 3 and 200, dividers 1 and 4, two shift lengths | `make test-lbist_run_quiesce` | `CYCLES` exact in every case |
 | Dividers 1, 2, 4 and 8, `K` of 1 to 4, `G` of 2 and 15 | `make test-lbist_run_good` | signature, `PASS`, `PATTERNS_DONE` and `CYCLES` equal to the model |
 | Pulse and scan-enable schedule, edge by edge | `make test-lbist_run_edges` | equal to the specification's run sequence |
@@ -292,14 +305,14 @@ from the reference model `dv/model/lbist_model.py` and the GF(2) encoder
 | Encoding rate at 80% of the injected variables, 256 chains of the pattern's length | `make encode-rate` | 499 of 500 (99.8%) at 32, 50 of 50 at 1,024 (target 99%) |
 | Encoded patterns on the RTL, unload at `tester_so_o`, bypass with a broken chain | `make test-lbist_tester_modes`, `test-lbist_tester_faults` | chain contents equal to the care bits, channels equal to the model, break located |
 | Clock monitor on `scan_clk_o` | every test of `tb_lbist` | no pulse or gap shorter than half a period of its source |
-| Mutants (deliberate test bugs) | `make mutants-lbist` | 27 killed, 3 proved equivalent with eqy (`make prove-lbist-mutants`), 0 waived |
+| Mutants (deliberate test bugs) | `make mutants-lbist` | 33 killed, 3 proved equivalent with eqy (`make prove-lbist-mutants`), 0 waived, 36 rows |
 | Formal proofs, sequencer | `make formal-lbist` | 15 properties proved by k-induction (depth 4) at S up to 3, P up to 3, every D, K and G, Q up to 15 |
-| Formal proofs, clock controller | `make formal-lbist` | 13 properties proved (abc pdr) |
-| Line and branch coverage under Verilator | `make coverage-lbist` | 100% of lines and branches in every file of the subsystem that has any, 89 of 89 cover points |
-| Synthesis at 600 MHz, ASAP7 slow corner, ideal clocks | `make synth-lbist` | 6,466 cells, 1,188 registers, 893.7 um2; slack +116.5 ps on the core clock, +475.7 ps on the scan clock in LBIST mode (chain input path), +7,240 ps on the tester clock, +3,904 ps on TCK |
+| Formal proofs, clock controller | `make formal-lbist` | 15 properties proved (abc pdr) |
+| Line and branch coverage under Verilator | `make coverage-lbist` | 100% of lines and branches in every file of the subsystem that has any, `bgw_reg_port.sv` included with its later-read conditions excluded because they are constant in this instance, 98 of 98 cover points |
+| Synthesis at 600 MHz, ASAP7 slow corner, ideal clocks | `make synth-lbist` | 7,835 cells, 1,190 registers, 1,049.7 um2; slack +69.7 ps on the core clock, +425.6 ps on the scan clock in LBIST mode (mode register to the LFSR), +7,226 ps on the tester clock, +1,310 ps on the tester scan clock, +3,904 ps on TCK |
 | Synthesized netlist from X, every control output known in reset and in the 200 cycles after it | `make gate-lbist-reset` | pass |
-| LBIST tests on the synthesized netlist, zero delay | `make gate-lbist-run`, and with `GATE_LBIST_MODULE` and `GATE_LBIST_TESTS` for the other test modules | 2 of 2 by default; 59 of 59 tests of `tb_lbist` that fit the netlist's parameters when run once each (the boot suites need other parameters) |
-| Layout of the whole top at WC and BC, 1,667 ps core, 10 ns tester clock, 20 ns TCK | `make pnr-lbist` | 7,571 cells, 1,076.5 um2, setup +510.2 ps and hold +69.7 ps at WC, setup +591.6 ps and hold +17.4 ps at BC, no router DRC violation, no unrouted net, routed netlist proved equal to the RTL |
+| LBIST tests on the synthesized netlist, zero delay | `make gate-lbist-run`, and with `GATE_LBIST_MODULE` and `GATE_LBIST_TESTS` for the other test modules | 2 of 2 by default; 62 of 62 tests of `tb_lbist` when run once each, from the run, register, reset, tester, bug-hunt and coverage modules; the boot test (other parameters) and the modules `test_lbist_edges`, `test_lbist_edges_tck` and `test_lbist_hunt2` were not run on the netlist |
+| Layout of the whole top at WC and BC, 1,667 ps core, 10 ns tester clock, 20 ns TCK | `make pnr-lbist` | 9,146 cells, 1,291.8 um2, setup +418.9 ps and hold +67.2 ps at WC, setup +541.3 ps and hold +20.1 ps at BC, no router DRC violation, no unrouted net, routed netlist proved equal to the RTL |
 
 ## Known issues
 
@@ -307,8 +320,8 @@ Each open point is listed with its reason.
 
 | Issue | Reason and state |
 |---|---|
-| Coverage of the slice | The top scope of the coverage run (`make coverage-top`) is not met and stays outside CI, where `make coverage` measures the unit scope. The Verilator slice model of `make coverage-top` places collars on groups 0 to 4 only, because Verilator writes separate code for each of the 136 collars (about 730 MB of C++) and the whole slice ran at below 20 cycles a second. Its suites (`tap_tb`, `tap_reset_tb`, `repair_err_tb`, `review_d1`) test groups 0 to 4 only. With -O1 the model took 1,205 s to build on a loaded machine and ran at about 150 to 200 cycles a second, and `cov-tap_reset_tb` alone took 1,831 s. `make coverage-top` at `COV_JOBS=3` took 41 min 49 s with the model already built, far above the 10 minutes that the CI time allows it. Over that run and `cov-repair_err_tb`, `bgw_tap.sv` and `bgw_rst_sync.sv` reached 100% of lines and branches, but `c_tap_logic_reset_pending`, `c_tap_after_tap_reset` and `c_tap_reset_core_access` were not hit, and `bgw_pkg.sv` stayed under both targets because the case arms of `bg_bit` count zero although the function runs. `make coverage-top` therefore fails. `make coverage-slice` has not been run, and with the logic test subsystem's suites in the suite list it would need their coverage rules too. This was the second attempt at the slice's coverage. |
-| CI time | The 30-minute aim is missed, after two attempts in this revision, and no full run of this revision's CI has finished. A full `.ci/run` from a clean clone on this 8-core machine, with every target side by side, was stopped after 33 min with its test and mutant targets unfinished, and its sequencer, clock controller and collection proofs had reached their 300 and 540 s limits. A second, with the proofs at normal priority and the simulations niced, finished the proofs (all but collection's, whose induction step stalled past 540 s at a load near 60 although it takes 110 s alone), the logic test subsystem's mutants, coverage and model checks, and the memory BISR's unit coverage, but after 27 min its first eight slice suites were still running. CI now runs the proofs, lint and checks first and the simulations after them (`make ci`). In a third full run its first phase passed in 4 min 30 s with every proof decided (collection's in 90 s), and its simulation phase was still running when this revision landed. The slice suites alone come to about 180 CPU minutes and the memory BISR's mutants to about 60, so the run cannot reach 30 minutes on 8 cores without fewer or faster slice simulations. |
+| Coverage of the slice | The top scope of the coverage run (`make coverage-top`) is not met and stays outside CI, where `make coverage` measures the unit scope. The Verilator slice model of `make coverage-top` places collars on groups 0 to 4 only, because Verilator writes separate code for each of the 136 collars (about 730 MB of C++) and the whole slice ran at below 20 cycles a second. Its suites (`tap_tb`, `tap_reset_tb`, `repair_err_tb`, `review_d1`) test groups 0 to 4 only. With -O1 the model took 1,205 s to build on a loaded machine and ran at about 150 to 200 cycles a second, and `cov-tap_reset_tb` alone took 1,831 s. `make coverage-top` at `COV_JOBS=3` took 41 min 49 s with the model already built, far above the 10 minutes that the CI time allows it. Over that run and `cov-repair_err_tb`, `bgw_tap.sv` and `bgw_rst_sync.sv` reached 100% of lines and branches, but `c_tap_logic_reset_pending`, `c_tap_after_tap_reset` and `c_tap_reset_core_access` were not hit, and `bgw_pkg.sv` stayed under both targets because Verilator counted no arm of `bg_bit`, whose arms returned from inside the case. The function now assigns in its arms and returns once, and `make coverage` measures `bgw_pkg.sv` at 100%, but `make coverage-top` was not run again. `make coverage-top` therefore failed when it was last run. `make coverage-slice` (every suite of the memory BISR, collars on every group) has not been run. This was the second attempt at the slice's coverage. |
+| CI time | The 30-minute aim is missed. It was missed after two attempts before this revision, with CI split into two phases (proofs, lint and checks first, then the simulations), and the slice suites come to about 180 CPU minutes and the memory BISR's mutants to about 60, so 30 minutes on 8 cores needs fewer or faster slice simulations. The last full `.ci/run` of this revision from a clean clone with an empty HOME passed in 3,452 s (57 min 32 s), with layout, gate-level and mutant runs outside CI sharing the machine for part of that time. The run before it failed after 3,791 s, because mutant M04 made the TAP suite poll until the mutant runner's 3,600 s limit; each TAP test now has a watchdog in simulated time of about twice its own length, and M04 is killed by it (`make mutants-bisr`). |
 | Soft repair without retest after an abort | A retest already prepared or running when the first ABORT is taken is aborted, so its soft repair is not retested. Retests owed but not prepared still run before BUSY falls. The macros show `ABORTED`. A second ABORT drops the retests still owed, except one that a merge still pending at that moment queues afterwards, which then runs. The specification states both. |
 | APB transfer across a core reset | A transfer that is open when a core reset ends is performed after the reset. The specification states this. |
 | Random start state and X checks | The random start runs the design in two states, so an X inside it reads as 0 and the design's X assertions cannot fail in the RTL suites. Only the first test of a suite starts from the draw. The four-state start from X is checked on the netlist (`make gate-top`). |
@@ -324,11 +337,16 @@ Each open point is listed with its reason.
 | Abort during fuse commands | An ABORT during FUSE_LOAD or FUSE_PROGRAM takes effect when the command ends, because the repair unit has no abort input. The specification states this. |
 | Mutant waiver | M26 survives and is waived as equivalent, proved with eqy (`make prove-m26`). |
 | No boundary scan | The TAP has no boundary-scan register; EXTEST and SAMPLE select BYPASS. |
-| Logic test: synthesis estimate of the tester clock | `make synth-lbist` reports the tester clock missed by 293 ps by its layout estimate, on the port-to-port path from `chain_so_i` to `tester_so_o`. The estimate ignores the asynchronous clock groups and the false path of the SDC for this path. The synthesis timer gives +7,243 ps on it and the layout +6,894.7 ps at WC (`make pnr-lbist`). |
+| Logic test: synthesis estimate of the tester clock | `make synth-lbist` reports the tester clock missed by 304 ps by its layout estimate, on the port-to-port path from `chain_so_i` to `tester_so_o`. The estimate keeps one start time for each input port, and `chain_so_i` carries input delays of both scan clocks, so it pairs a core scan clock launch with the tester clock's strobe, which the asynchronous clock groups of `syn/bgw_lbist.sdc` exclude. No true form of the constraints changed the figure (`tools/README.rst` lists the variants tried). The synthesis timer gives +7,226 ps on the path and the layout +6,887.4 ps (`make pnr-lbist`). |
+| Logic test: area of the slice-reset mode mask | Showing a tester mode as functional to the scan units from the edge at which the core sees a slice reset added 1,356 synthesized cells (+154 um2, `make synth-lbist`) and 1,564 routed cells (`make pnr-lbist`), about 21%, and the mode register to the LFSR became the worst scan-clock path (+425.6 ps). A trial that masked only the register read came back to 6,464 cells, with the scan units then seeing the tester mode one edge longer while the slice is held in reset. The mask was kept because the specification's window of a slice reset is stated for the mode as a whole. |
 | Logic test: clock gate in the equivalence proof | The routed netlist of `bgw_lbist_top` is proved equal to an RTL that reads the gating-cell binding in place of the clock-gate wrapper, because the checker found no partner for the wrapper's latch. The latch model is therefore not compared with the cell, and with three clocks the check leaves glitches and clock crossings unchecked. |
 | Logic test: encoding bound | The 99% encoding figure holds for care bits placed at random over chains of the pattern's length from a length of 24 on (LR-6, LR-7). With unequal chain lengths or shorter patterns the tester's pattern generation must keep to the bound that the specification states, section 7. `make encode-rate` measures lengths of 32 and 1,024 only. |
-| Logic test: reset-domain crossings | `test_mode_o` is cleared asynchronously by the slice reset and read by the sequencer's handshake-skip decision without a synchronizer, and a core reset that asserts next to a clock edge can cut a strobe into the slice-side registers of the clock controller inside their setup window. Both were found by reading, and neither is reached in zero-delay simulation. |
+| Logic test: core reset next to a clock edge | The strobes into the clock controller's slice-side registers (the take, the tester-mode entry, the select strobes, the burst start) and the core gate's enables (the sequencer's pulse, the burst pulse) come from registers that the core reset clears asynchronously, and they are used in the same cycle. A `rst_ni` fall inside the setup window of a `clk_i` edge can therefore leave the functional owner, `test_mode_o`, the multiplexer select or a gate latch metastable, so that the owner or select is wrong until `slice_rst_ni` or the scan clock gets a runt pulse. The tester gate's enable has the same hazard against `test_clk_i` if the tester keeps that clock running through a core reset. A register on these strobes inside the clock controller would move every edge of the specification's run and hand-over sequences by one cycle, and a core reset asserted synchronously for them would change the reset rules of the specification, section 3.2, so neither was done. Found by reading; zero-delay simulation cannot reach it (`make test-lbist_edges_core` places the reset 1 ps from an edge and sees a clean outcome). The other crossing found by reading, `test_mode_o` into the sequencer's start decision, now passes a two-flop synchronizer. |
 | Logic test: elaboration warnings | The elaboration check warns (SV-258) that the registers that drive the clock-gate enables and the multiplexer select clock blocks that read registers of the same edge. The gate's latch holds its enable through the high phase, and the LBIST suites check the schedule edge by edge; the hold of these paths depends on the clock tree. |
-| Logic test: coverage runs | Verilator checks `disable iff` only at the property's clock, so `a_step_keeps_state` of `bgw_lb_decomp` fails falsely across a core reset under coverage, and `make coverage-lbist` reports that waiver. The coverage models start from zero, not from a random state. |
-| Logic test: mutant draw | The 30 rows drawn with shuf fell in the register file, sequencer and clock controller only; no line of `bgw_lb_decomp` or `bgw_lb_compact` was drawn. |
+| Logic test: tester mode entered one edge after an exit | An APB exit from a tester mode followed at the next edge by a TAP write of compressed mode moves the multiplexer to the tester clock and opens the tester gate one edge later than the specification, section 6.5, gives. It was seen by probing inside the clock controller on a copy; with `test_clk_i` low, as the tester protocol requires around a mode change, no pin shows it, and no test covers it. |
+| Logic test: the core's view of a take | The synchronizer that gives the core `test_mode_o` also delays its rise by two edges. No run can see it, because the earliest `START` after a take is taken at `e0+4` (an `ABORT` performed at `e0`), but this is argued and not asserted. |
+| Logic test: specification gaps | A reading of the specification found cases that it does not decide: the edge at which `DONE` is set for a `START` taken while the slice is in reset, the outcome of an `ABORT` whose `DONE` edge meets the slice reset's first edge, edges for the tester rules on `CLOCKING` and on a scan-enable fall during a burst, a change between the two tester modes during a capture burst, a TAP reset during a tester mode write, an APB exit while the tester clock runs, and the MISR after a run that a slice reset ends. A TAP reset that falls after the TCK edge that issues an access and before the core performs it, four core edges later, drops the access or lets it be performed depending on its timing, and Capture-DR afterwards shows done with no error either way (`make test-lbist_edges_tck_tap`, which accepts both); neither this specification nor that of `bgw_top` says when an issued access counts as handed to the core. Section 8's table also lacks rows for a `START` in the slice-reset window, the TAP error status after a core reset, the `PSLVERR` cases of section 6.3 and a scan-enable fall during a burst. |
+| Logic test: coverage runs | The coverage models start from zero, not from a random state. |
+| Logic test: mutant draw | The first 30 rows, drawn with shuf, fell in the register file, sequencer and clock controller only. Six more rows (M31 to M36) were drawn three from each of `bgw_lb_decomp` and `bgw_lb_compact` (`python3 dv/mutants/mutants.py --table lbist draw --seed lbist-draw-2 --units lb_decomp lb_compact --per-unit 3`), one control line and five data lines, because the two units hold only two control lines. All six are killed, but M34 changes a line that feeds only an assertion of `bgw_lb_compact`, so its kill shows the assertion and not a data check. M10's line moved into `bgw_reg_port.sv` with the shared port and its row followed it. The rest of `bgw_reg_port.sv` is in no mutant unit. |
 | Logic test: timing figures not specified | The specification gives no figure for the slice's wires or the tester's strobe. The SDCs assume 500 ps and 50 ps on the chain ports and a strobe 2 ns before the tester clock's rising edge. |
+| Reference netlist of the routed-netlist proofs | The routed-netlist equivalence step reuses a reference netlist that an earlier run left in its build folder without checking which revision wrote it, so a build folder reused across revisions can prove a layout against old RTL. The figures above were measured in a fresh folder for each revision. |
