@@ -286,6 +286,18 @@ def shift_label(kind, mode, offset, phase):
             f"clk_i phase {phase} ps")
 
 
+async def shift_to_reset(env, bench, mode, phase, offset, rng):
+    """Fresh session in ``mode``, a shift started, then a wait to the reset's fall time."""
+    await env.slice_reset()
+    await bench.enter(mode)
+    await env.edge_log_start()
+    trace = ClockTrace(env.dut)
+    trace.start()
+    task, applied, fall = await start_shift(env, bench, mode, phase, offset, rng)
+    await Timer(fall - now_ps(), unit="ps")
+    return trace, task, applied, fall
+
+
 # -----------------------------------------------------------------------------
 # Slice reset in a tester-clock shift
 # -----------------------------------------------------------------------------
@@ -300,15 +312,9 @@ async def slice_reset_shift_cases(env, modes):
         label = shift_label("slice", mode, offset, phase)
         rng = random.Random(0x51CE + 97 * offset + phase + mode)
         count[0] += 1
-        await env.slice_reset()
-        await bench.enter(mode)
-        await env.edge_log_start()
-        trace = ClockTrace(dut)
-        trace.start()
-        task, applied, fall = await start_shift(env, bench, mode, phase, offset, rng)
+        trace, task, applied, fall = await shift_to_reset(env, bench, mode, phase, offset, rng)
 
         # Reset, with the monitor off across the cut that the specification permits
-        await Timer(fall - now_ps(), unit="ps")
         dut.slice_rst_ni.value = 0
         dut.monitor_en_i.value = 0
         first_after = env.edge + 1
@@ -385,14 +391,8 @@ async def core_reset_shift_cases(env, modes):
         label = shift_label("core", mode, offset, phase)
         rng = random.Random(0xC02E + 97 * offset + phase + mode)
         count[0] += 1
-        await env.slice_reset()
-        await bench.enter(mode)
-        await env.edge_log_start()
-        trace = ClockTrace(dut)
-        trace.start()
-        task, applied, fall = await start_shift(env, bench, mode, phase, offset, rng)
+        trace, task, applied, fall = await shift_to_reset(env, bench, mode, phase, offset, rng)
 
-        await Timer(fall - now_ps(), unit="ps")
         dut.rst_ni.value = 0
         first_after = env.edge + 1
         await Timer(1, unit="ps")
