@@ -128,12 +128,8 @@ def check_chain_inputs(dut, lfsr, what):
         f"0x{want:064x}")
 
 
-# -----------------------------------------------------------------------------
-# Tester mode entry: last functional pulse and test_mode_o
-# -----------------------------------------------------------------------------
-@lbist_test(test_clock=False)
-async def tester_entry_edges(env):
-    """A TAP write of compressed mode at w: functional pulses up to w+1, test_mode_o after w+1."""
+async def tap_session(env):
+    """TAP, tester bench and the TAP's edge timing, with the natural write latency."""
     tap = await env.tap_init()
     bench = TesterBench(env)
     timing = TapTiming(env)
@@ -141,7 +137,16 @@ async def tester_entry_edges(env):
     await irq_done_pending(env)
     base, performed, err, _, _ = await tap_enable_edge(env, timing)
     assert err == 0
-    natural = performed - base
+    return tap, bench, timing, performed - base
+
+
+# -----------------------------------------------------------------------------
+# Tester mode entry: last functional pulse and test_mode_o
+# -----------------------------------------------------------------------------
+@lbist_test(test_clock=False)
+async def tester_entry_edges(env):
+    """A TAP write of compressed mode at w: functional pulses up to w+1, test_mode_o after w+1."""
+    tap, bench, timing, natural = await tap_session(env)
 
     await env.edge_log_start()
     base = await timing.align()
@@ -296,14 +301,7 @@ async def exit_in_burst(env):
 @lbist_test(test_clock=False)
 async def mode_change_in_burst(env):
     """A TAP change from compressed to bypass during a burst keeps its pulses and the tester clock."""
-    tap = await env.tap_init()
-    bench = TesterBench(env)
-    timing = TapTiming(env)
-    await timing.learn_grid()
-    await irq_done_pending(env)
-    base, performed, err, _, _ = await tap_enable_edge(env, timing)
-    assert err == 0
-    natural = performed - base
+    tap, bench, timing, natural = await tap_session(env)
 
     settle, capture = 15, 4
     await bench.configure(settle=settle, capture=capture)
@@ -1030,15 +1028,8 @@ async def mode_in_slice_reset_window(env):
     after f+2 and must see functional mode, whether the tester mode was in
     MODE before the fall or written by the TAP at f+2.
     """
-    tap = await env.tap_init()
-    bench = TesterBench(env)
+    tap, bench, timing, natural = await tap_session(env)
     bus = TimedApb(env)
-    timing = TapTiming(env)
-    await timing.learn_grid()
-    await irq_done_pending(env)
-    base, performed, err, _, _ = await tap_enable_edge(env, timing)
-    assert err == 0
-    natural = performed - base
     seen = {}
 
     # Compressed mode before the fall
