@@ -300,4 +300,16 @@ package bgw_el_pkg;
   localparam logic [LeakW-1:0]    LeakReset      = 48'd600_000_000;
   localparam logic [TimeoutW-1:0] TimeoutReset   = 32'd65_536;
 
+  // ---------------------------------------------------------------------------
+  // Register fields shared by several registers, low bit positions
+  // ---------------------------------------------------------------------------
+  // Line words: FIRST_*0, LOG_HEAD1, INJECT0, CMD, TABLE_DATA, TRACK_DATA
+  localparam int unsigned ElFieldSetLo   = 16;
+  localparam int unsigned ElFieldWayLo   = 12;
+  localparam int unsigned ElFieldMacroLo = 0;
+
+  // Bit and word: FIRST_*1, LOG_HEAD2, INJECT1
+  localparam int unsigned ElFieldBitLo   = 16;
+  localparam int unsigned ElFieldWordLo  = 0;
+
 endpackage

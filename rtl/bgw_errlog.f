@@ -6,5 +6,6 @@ bgw_el_ingress.sv
 bgw_el_track.sv
 bgw_el_retire.sv
 bgw_el_log.sv
+bgw_el_regs_read.sv
 bgw_el_regs.sv
 bgw_errlog_top.sv

@@ -308,6 +308,7 @@ module bgw_errlog_top
       .clk_i              (clk_i),
       .por_ni             (por_n),
       .warm_ni            (warm_n),
+      .warm_enter_i       (warm_enter),
       .psel_i             (psel_i),
       .penable_i          (penable_i),
       .pwrite_i           (pwrite_i),
