@@ -4,6 +4,7 @@ bgw_warm_sync.sv
 bgw_ram_1r1w.sv
 bgw_el_ingress.sv
 bgw_el_track.sv
+bgw_el_retire_req.sv
 bgw_el_retire.sv
 bgw_el_log.sv
 bgw_el_regs_read.sv
