@@ -14,3 +14,8 @@ lint_off -rule SYMRSVDWORD
 
 // The assertion macros read each domain's reset in their disable condition
 lint_off -rule SYNCASYNCNET
+
+// The error logger's counter width is a parameter of the top and the ingress
+// under the package constant's name, which gives its default
+lint_off -rule VARHIDDEN -file "*/bgw_errlog_top.sv" -match "*'CounterW'*"
+lint_off -rule VARHIDDEN -file "*/bgw_el_ingress.sv" -match "*'CounterW'*"
