@@ -529,6 +529,12 @@ class ErrlogEnv:
         saturated = any(sat for _, sat in values.values())
         return seen, kept, saturated
 
+    async def pop_all(self):
+        """Pop every logged event without reading it."""
+        await self.cycles(4)
+        for _ in range(await self.read("LOG_STATUS") & 0x7F):
+            await self.write("LOG_POP", 1)
+
     async def drain_log(self, limit=80):
         """Pop and return every logged event as its five head words."""
         events = []
