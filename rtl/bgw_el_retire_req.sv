@@ -214,11 +214,11 @@ module bgw_el_retire_req
   // ---------------------------------------------------------------------------
   // Stale acknowledges
   // ---------------------------------------------------------------------------
-  // Counted on the power-on reset, so an acknowledge during a warm reset,
-  // when no request is up, is counted as well.
+  // The port takes no acknowledge while the warm reset holds the request
+  // machine, so warm_ni gates the count. It changes only at clock edges.
   logic [SmallCountW-1:0] stale_count_q;
 
-  assign stale_ack_o = retire_ack_i && !ack_taken;
+  assign stale_ack_o = warm_ni && retire_ack_i && !ack_taken;
 
   always_ff @(posedge clk_i or negedge por_ni) begin
     if (!por_ni) begin

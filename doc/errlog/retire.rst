@@ -132,8 +132,10 @@ pulses in the last cycle and a ``TIMEOUT`` event follows.
 An acknowledge is taken in a cycle with ``retire_req_o`` high and
 ``retire_ack_tag_i`` equal to ``retire_tag_o``. Every other cycle with
 ``retire_ack_i`` high pulses ``stale_ack_o`` and adds one to ``STALE_ACKS``,
-which stops at its maximum. The counter runs on the power-on reset, so an
-acknowledge during a warm reset is counted too.
+which stops at its maximum. The counter runs on the power-on reset and keeps
+its count through a warm reset. An acknowledge in a cycle in which the warm
+reset is asserted is not counted, because the port takes no acknowledge while
+the request machine is in reset.
 
 2.6 Events
 ----------
