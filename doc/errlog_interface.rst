@@ -133,22 +133,27 @@ pointers and ``LOST_EVENTS``, the ten port counters, ``UNTRACKED`` and
 ``STALE_ACKS``, the time base, the first-error registers, ``IRQ_STATUS``, the
 tracker with its candidates and its insert in progress, and the retired-line
 table. A software command that the insert stage has taken before ``W0``
-completes. A command or injection written but not yet taken is dropped.
+completes, and its result is written into ``CMD_STATUS`` after the reset
+although ``BUSY`` was cleared at ``W0``. A command or injection written but
+not yet taken is dropped.
 
 At ``W0`` the reports held in a port's input register and queue are added to
 that port's ``LOST`` counter, except a queue entry that the tracker takes at
-``W0``. A report in the cycle before ``W0`` is therefore counted once in its
-kind's counter and once in ``LOST``, and is seen by the first-error registers.
-A report sampled at ``W0`` or later, up to and including ``W1``, is not taken.
-The first report taken after a warm reset is one in cycle ``W1``.
+``W0``. A report at the port in cycle ``W0 - 2``, held in the input register
+in cycle ``W0 - 1``, is therefore counted once in its kind's counter and once
+in ``LOST``, and is seen by the first-error registers. These losses set
+``IRQ_STATUS.DATA_LOST`` or ``TAG_LOST`` like any other. A report sampled at
+``W0`` or later, up to and including ``W1``, is not taken. The first report
+taken after a warm reset is one in cycle ``W1``.
 
 No port accepts a transfer while the logic behind it is in reset. During
 ``por_ni`` and its synchronizer, ``lookup_mask_o`` is zero, ``retire_req_o``
 and ``irq_o`` are low, and no report is taken. During the warm reset the
 lookup port keeps answering from the table, which is sticky.
 
-An APB transfer whose setup phase falls in a reset waits with ``pready_o`` low
-and is performed after the reset ends, with one more wait state.
+An APB transfer whose setup phase falls in a reset, or whose performing edge
+would be ``W0``, waits with ``pready_o`` low and is performed once, after the
+reset ends, with one more wait state.
 
 4 Report path
 =============
@@ -201,8 +206,9 @@ of that port has saturated. Warm resets keep the rule (section 3.2).
 Each port has five counters of ``CounterW`` bits: ``CORRECTABLE``,
 ``UNCORRECTABLE``, ``MERGED``, ``PROCESSED`` and ``LOST``. A counter that
 cannot take an increase in full stops at its maximum, ``2^CounterW - 1``, and
-sets its ``SATURATED`` bit and ``IRQ_STATUS.SATURATED``. Both stay until a
-power-on reset. ``UNTRACKED``, ``STALE_ACKS`` and ``LOST_EVENTS`` are 32-bit
+sets its ``SATURATED`` bit and ``IRQ_STATUS.SATURATED``. The interrupt bit is
+set only at the edge at which a ``SATURATED`` bit rises. ``SATURATED`` stays
+until a power-on reset. ``UNTRACKED``, ``STALE_ACKS`` and ``LOST_EVENTS`` are 32-bit
 counters that stop at their maximum.
 
 5 Tracker
@@ -324,7 +330,10 @@ outstanding, ``retire_req_o`` falls at that edge, with no timeout event.
 
 Owed entries are served one at a time, oldest first (in the order in which
 their owed bits were set). The request rises at an edge when, in the cycle
-before it, ``retire_req_o`` was low and an owed entry was waiting. A line
+before it, ``retire_req_o`` was low and an owed entry was waiting. It is for
+the oldest entry still owed after that edge, so when a remove clears the
+oldest owed entry at that edge the request is for the next one, and with no
+entry left nothing rises. A line
 written at edge 10 is therefore requested from cycle 11. ``retire_set_o``,
 ``retire_way_o`` and ``retire_tag_o`` (the table index) are stable while
 ``retire_req_o`` is high, and ``retire_req_o`` is low for at least one cycle
@@ -360,10 +369,17 @@ rises and later.
 The log holds up to 64 events in arrival order. The tracker and the insert
 stage or request machine can each present one event in a cycle. Both enter a
 staging queue of 4 events, the tracker's first, and the oldest staged event is
-written into the log at the next edge. An event that finds the staging queue
-full, or the log holding 64 events at its write edge, is dropped, counted in
+written into the log at the next edge. At each edge the oldest staged event
+leaves first, into the log or dropped, and the events presented in the cycle
+then take the free places, the tracker's first. An event that finds no free
+place, or the log holding 64 events at its write edge, is dropped, counted in
 ``LOST_EVENTS`` and sets ``IRQ_STATUS.LOG_DROP``. A pop at the same edge does
 not make room for it. A written event sets ``IRQ_STATUS.EVENT``.
+
+When a request is withdrawn at an insert's result edge, the retire unit
+presents the ``RETIRE`` or ``REFUSED`` event in the cycle that edge starts and
+the ``TIMEOUT`` event in the next cycle, so the ``TIMEOUT`` event's stamp is
+one cycle later than its withdrawal edge.
 
 The stamp of an event is the time base in the cycle that starts at the edge it
 records: the tracker update for an error event, the insert stage's result
@@ -371,12 +387,16 @@ edge for ``RETIRE`` and ``REFUSED``, and the withdrawal edge for ``TIMEOUT``.
 The time base counts edges from the end of the power-on reset and is never
 cleared by the warm reset.
 
-The oldest event is shown in ``LOG_HEAD0`` to ``LOG_HEAD4``. A write of
-``LOG_POP`` removes it, and the next event is shown from the third edge after
-the pop's performing edge. An event written into an empty log is shown from
-the third edge after its write edge. A pop at the edge an event is written
+The oldest event is shown in ``LOG_HEAD0`` to ``LOG_HEAD4`` while
+``LOG_STATUS.HEAD_VALID`` is set, and these registers read as zero while it is
+clear. A write of ``LOG_POP`` at performing edge ``P`` removes the oldest
+event: ``HEAD_VALID`` is clear in cycles ``P`` and ``P + 1``, and the next
+event, if any, is shown from edge ``P + 2``. A read that follows a pop
+directly therefore sees the next event. An event written into an empty log at
+edge ``w`` is shown from edge ``w + 2``. A pop at the edge an event is written
 removes the oldest event and keeps the new one, so the count is unchanged. A
-pop of an empty log changes nothing.
+pop of an empty log changes nothing. ``STATUS.LOG_EMPTY`` is set while
+``LOG_STATUS.COUNT`` is zero.
 
 7.2 First-error registers
 -------------------------
@@ -486,7 +506,7 @@ and the counter's ``SATURATED`` bit in bit 31.
 A read of a low word (a counter's or ``TIME_LO``) also captures the high word
 of the same value in a snapshot register. A read of a high word returns the
 snapshot when the last low-word read was of the same value, and the present
-high word otherwise.
+high word otherwise. The warm reset clears the snapshot.
 
 8.3 Interrupts
 --------------
@@ -518,7 +538,9 @@ Bit    Name               Cause
 
 A write of ``INJECT1`` sends the report held in ``INJECT0`` and ``INJECT1``
 (with a repeat count of 1) to the tracker's pick as the third source, flagged
-as injected, and sets ``STATUS.INJECT_BUSY`` until the tracker takes it. An
+as injected, and sets ``STATUS.INJECT_BUSY`` until the tracker takes it. The
+report sent is the one the registers held at that write, and ``INJECT0`` may
+be written again while the injection waits. An
 injection is not counted in the port counters and does not reach the
 first-error registers or ``fatal_o``. Its ``TAG_PORT`` bit gives the port its
 events show. An injection meets a port report only at the pick (section 5.1).
@@ -542,8 +564,8 @@ A transfer completes with ``PSLVERR`` and changes nothing in the cases below.
 - An address that is not in the map.
 - A write of a read-only register.
 - A write whose ``pstrb_i`` is not ``4'hF``.
-- A write of 0 to ``THRESHOLD``, ``WAY_CAP`` or ``TIMEOUT``, or of operation 3
-  to ``CMD``.
+- A write whose field is zero to ``THRESHOLD`` or ``WAY_CAP`` (bits 3:0) or to
+  ``TIMEOUT`` (bits 31:0), or of operation 3 to ``CMD``.
 - A write of ``CMD`` while ``CMD_STATUS.BUSY`` is set, or of ``INJECT1`` while
   ``STATUS.INJECT_BUSY`` is set.
 
@@ -578,7 +600,7 @@ An injection at the edge of a port report                   both reach the pick,
 A ``THRESHOLD`` or ``WAY_CAP`` write with parked entries    every parked entry returns to counting at the write
 ``IRQ_STATUS`` clear at the edge of its cause               the bit stays set
 ``FATAL`` clear at the edge of a fatal report               ``fatal_o`` stays high
-A report in the cycle before the warm reset's first edge    counted, and added to ``LOST`` at that edge
+A report in the input register before ``W0``                counted, and added to ``LOST`` at ``W0``
 ==========================================================  =========================================================
 
 10 Latencies
