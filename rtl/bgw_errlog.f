@@ -3,6 +3,7 @@ bgw_rst_sync.sv
 bgw_warm_sync.sv
 bgw_ram_1r1w.sv
 bgw_el_ingress.sv
+bgw_el_track_match.sv
 bgw_el_track.sv
 bgw_el_retire_req.sv
 bgw_el_retire.sv
