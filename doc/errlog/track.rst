@@ -304,4 +304,5 @@ Test                               Stimulus
 ``random_untracked``               Random mix on 208 lines, candidates rarely
                                    taken
 ``random_warm_resets``             Random mix with warm resets
+``random_power_on_resets``         Random mix with power-on resets
 =================================  ==============================================

@@ -415,6 +415,38 @@ class Bench:
         self.stats["warm"] += 1
 
 
+    # -------------------------------------------------------------------------
+    # Power-on reset
+    # -------------------------------------------------------------------------
+    async def power_on_reset(self, edges):
+        """por_ni and warm_ni low from the middle of a cycle across the given
+        number of edges, released just after the last of them. The other
+        units are reset too: the queues, the injection and the insert stage
+        are empty and the configuration is at its reset values."""
+        dut = self.dut
+        await FallingEdge(dut.clk_i)
+        dut.por_ni.value = 0
+        dut.warm_ni.value = 0
+        self.data_queue.clear()
+        self.tag_queue.clear()
+        self.inject = None
+        self.scripted.clear()
+        self.done_edge = None
+        self.threshold = 4
+        self.retire_ue = 1
+        self.leak_period = LEAK_RESET
+        self.drive_idle()
+        for _ in range(edges):
+            await RisingEdge(dut.clk_i)
+        await Timer(1, unit="ns")
+        dut.por_ni.value = 1
+        dut.warm_ni.value = 1
+        self.model.edge += edges
+        self.model.power_on()
+        self.expected = Outputs()
+        self.stats["por"] += 1
+
+
 # -----------------------------------------------------------------------------
 # Helpers for directed tests
 # -----------------------------------------------------------------------------
@@ -670,3 +702,21 @@ async def random_warm_resets(dut):
     lines = [(s, w) for s in range(120, 123) for w in range(16)]
     bench = await random_run(dut, 14, lines, 2000, warm_every=300)
     assert bench.stats["warm"] >= 5
+
+
+@cocotb.test()
+async def random_power_on_resets(dut):
+    """Random traffic with power-on resets in mid-run: everything restarts
+    empty, the pick from the data queue."""
+    lines = [(s, w) for s in range(130, 133) for w in range(16)]
+    bench = Bench(dut, 15, mix(15, lines))
+    bench.window_every = 3
+    await bench.start()
+    for _ in range(4):
+        await bench.run(bench.rng.randint(150, 400))
+        await bench.power_on_reset(bench.rng.randint(2, 4))
+        bench.leak_period = bench.rng.choice((0, 3))
+    await bench.run(200)
+    await bench.drain(10)
+    dut._log.info("stats %s", dict(bench.stats))
+    assert bench.stats["por"] == 4
