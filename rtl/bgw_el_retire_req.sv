@@ -78,15 +78,6 @@ module bgw_el_retire_req
   assign expire = req_q && !ack_taken && !withdraw && (elapsed_q >= timeout_i);
   assign finish = ack_taken || withdraw || expire;
 
-  always_comb begin
-    remove_owed = 1'b0;
-    for (int i = 0; i < NumEntries; i++) begin
-      if (remove_index_i == RetireIdxW'(i)) begin
-        remove_owed = remove_i && owed_q[i] && !withdraw;
-      end
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Order update
   // ---------------------------------------------------------------------------
@@ -97,10 +88,14 @@ module bgw_el_retire_req
   logic [OrderCountW-1:0] remaining;
   logic [OrderCountW-1:0] tail;
 
+  // The slots in use hold exactly the owed entries, so a match there stands
+  // for the owed bit and keeps the bit's mux off the path to the payload.
   always_comb begin
     for (int j = 0; j < NumEntries; j++) begin
-      remove_hit[j] = remove_owed && (OrderCountW'(j) < count_q) && (order_q[j] == remove_index_i);
+      remove_hit[j] = remove_i && !withdraw && (OrderCountW'(j) < count_q) &&
+          (order_q[j] == remove_index_i);
     end
+    remove_owed = |remove_hit;
 
     // Prefix OR, so every slot at or after the removed one moves down
     behind_removed = remove_hit;
