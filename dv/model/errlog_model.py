@@ -32,7 +32,7 @@ WORD = 0xFFFF_FFFF
 
 INSERT_LATENCY = 3
 UPDATE_DELAY = 3
-HEAD_DELAY = 3
+HEAD_DELAY = 2
 
 # -----------------------------------------------------------------------------
 # Register map
@@ -257,14 +257,13 @@ class Port:
         self.counters = {name: Counter() for name in COUNTER_NAMES}
 
     def add(self, name, amount):
-        """Add to a counter; returns True when the increase did not fit."""
+        """Add to a counter; returns True when its SATURATED bit rises."""
         counter = self.counters[name]
-        if amount == 0:
-            return False
         if counter.value + amount > self.counter_max:
+            rises = not counter.saturated
             counter.value = self.counter_max
             counter.saturated = 1
-            return True
+            return rises
         counter.value += amount
         return False
 
@@ -305,6 +304,7 @@ class ErrlogModel:
         self.stale_acks = 0
         self.staging = []
         self.presented = []
+        self.deferred = None
         self.log = []
         self.head_from = 0
         self.lost_events = 0
@@ -333,6 +333,7 @@ class ErrlogModel:
         self.inject0 = 0
         self.inject1 = 0
         self.inject_valid = 0
+        self.inject_sent = (0, 0)
         self.cmd = 0
         self.cmd_valid = 0
         self.cmd_arrival = None
@@ -399,13 +400,13 @@ class ErrlogModel:
         """True while a report, candidate, command or event is still on its way."""
         return (not self.queues_empty() or self.pipe or self.pending_fifo or self.stage
                 or self.cmd_valid or self.inject_valid or self.staging or self.presented
-                or self.cand_in_stage is not None)
+                or self.deferred or self.cand_in_stage is not None)
 
     # -------------------------------------------------------------------------
     # Register read, as seen in the present cycle
     # -------------------------------------------------------------------------
-    def _head_stable(self):
-        return self.edge >= self.head_from
+    def _head_valid(self):
+        return bool(self.log) and self.edge >= self.head_from
 
     def read(self, addr, capture=True):
         """Value and fixed-bit mask of a read performed at the end of this cycle."""
@@ -427,7 +428,7 @@ class ErrlogModel:
         if addr == REG["STATUS"]:
             value = (self.fatal | (self.inject_valid << 1) | (self.cmd_busy << 2)
                      | (self.req << 3) | (int(not self.log) << 4))
-            return value, WORD if self._head_stable() else WORD & ~0x10
+            return value, WORD
         if addr == REG["IRQ_STATUS"]:
             return self.irq_status, WORD & ~self.irq_free
         if addr == REG["IRQ_ENABLE"]:
@@ -451,13 +452,10 @@ class ErrlogModel:
             first = self.first[1 if addr < REG["FIRST_CE0"] else 0]
             return first.words()[(addr >> 2) & 1], WORD
         if addr == REG["LOG_STATUS"]:
-            valid = int(bool(self.log))
-            return (valid << 31) | len(self.log), WORD if self._head_stable() else 0x7F
+            return (int(self._head_valid()) << 31) | len(self.log), WORD
         if REG["LOG_HEAD0"] <= addr <= REG["LOG_HEAD4"]:
-            if not self._head_stable():
-                return 0, 0
-            if not self.log:
-                return 0, 1 << 31 if addr == REG["LOG_HEAD0"] else 0
+            if not self._head_valid():
+                return 0, WORD
             return self.log[0].words()[(addr - REG["LOG_HEAD0"]) >> 2], WORD
         if addr == REG["INJECT0"]:
             return self.inject0, WORD
@@ -532,7 +530,7 @@ class ErrlogModel:
         new_time = (self.time + 1) & ((1 << TIME_W) - 1)
 
         # APB slave
-        perform = self.apb_setup and pins.psel and pins.penable and not warm_now
+        perform = self.apb_setup and pins.psel and pins.penable and not hold
         setup_next = pins.psel and not self.apb_setup and not self.pready
         access = None
         wr = {}
@@ -601,8 +599,7 @@ class ErrlogModel:
             if enter:
                 dropped = (1 if report is not None else 0) + sum(it.repeat for it in queue)
                 if dropped:
-                    causes |= self._lose(index, dropped)
-                    free_causes |= lost_bit
+                    causes |= self._lose(index, dropped) | lost_bit
             if hold:
                 queue = []
             port.queue = queue
@@ -633,14 +630,14 @@ class ErrlogModel:
         if taken is not None:
             self.rr_last = taken
             if taken == SRC_INJECT:
-                word0, word1 = self.inject0, self.inject1
+                word0, word1 = self.inject_sent
                 report = Report((word0 >> 31) & 1, (word0 >> 16) & 0x7FF, (word0 >> 12) & 0xF,
                                 word0 & 0xFF, word1 & 0x7FF, (word1 >> 16) & 0xFF)
                 item = Item(report, 1, (word0 >> 30) & 1, 1)
             else:
                 item = taken_item
             self.pipe.append((e + UPDATE_DELAY, item))
-        tick = (not hold and self.leak_period > 0
+        tick = (not hold and not wr.get("leak_restart") and self.leak_period > 0
                 and self.leak_count == self.leak_period - 1)
         due = None
         if self.pipe and self.pipe[0][0] == e:
@@ -708,10 +705,10 @@ class ErrlogModel:
                 req_next = 0
             else:
                 age_next = self.req_age + 1
-        elif owed_before:
-            head = owed_before[0]
-            if head != removed_idx:
-                req_next, idx_next, age_next = 1, head, 1
+        else:
+            still_owed = [k for k in owed_before if k != removed_idx]
+            if still_owed:
+                req_next, idx_next, age_next = 1, still_owed[0], 1
         if stale:
             self.stale_acks = min(self.stale_acks + 1, SMALL_MAX)
             causes |= IRQ_STALE_ACK
@@ -719,9 +716,14 @@ class ErrlogModel:
             req_next, age_next = 0, 0
             self.owed = []
         self.req, self.req_idx, self.req_age = req_next, idx_next, age_next
+        if self.deferred is not None:
+            events.append(self.deferred)
+            self.deferred = None
         if stage_event is not None:
             events.append(stage_event)
-        if retire_event is not None:
+            if retire_event is not None:
+                self.deferred = Event(**{**retire_event.__dict__, "stamp": retire_event.stamp + 1})
+        elif retire_event is not None:
             events.append(retire_event)
 
         # Log: staging queue, write and pop
@@ -995,6 +997,7 @@ class ErrlogModel:
             self.inject0 = data & INJECT0_BITS
         elif addr == REG["INJECT1"]:
             self.inject1 = data & INJECT1_BITS
+            self.inject_sent = (self.inject0, self.inject1)
             self.inject_valid = 1
         elif addr == REG["CMD"]:
             self.cmd = data & CMD_BITS
