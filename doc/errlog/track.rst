@@ -283,7 +283,10 @@ entry through the window, a free entry by its state alone. The stimulus plays
 the two queues, the injection register, the insert stage with its outcomes,
 the unpark pulses and the configuration writes.
 
-The tests of the suite are listed below.
+The suite ``el_track_unit4`` (``make test-el_track_unit4``) runs the random
+tests again with ``NumEntries`` of 4, the entry count of the formal proofs,
+and also checks that the window shows zeros beyond the entries. The tests of
+the suites are listed below.
 
 =================================  ==============================================
 Test                               Stimulus

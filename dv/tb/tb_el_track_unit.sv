@@ -5,7 +5,9 @@
 
 module tb_el_track_unit
   import bgw_el_pkg::*;
-(
+#(
+    parameter int unsigned NumEntries = NumTrack
+) (
     input logic clk_i,
     input logic por_ni,
     input logic warm_ni,
@@ -51,7 +53,9 @@ module tb_el_track_unit
   bgw_el_event_t       event_info;
   bgw_el_track_entry_t track_entry;
 
-  bgw_el_track u_track (
+  bgw_el_track #(
+      .NumEntries(NumEntries)
+  ) u_track (
       .clk_i            (clk_i),
       .por_ni           (por_ni),
       .warm_ni          (warm_ni),

@@ -3,10 +3,12 @@
 # Per-edge tests of the error logger's tracker
 # =============================================================================
 """Every cycle compares the takes, the candidate, the event, the untracked
-pulse and count, and the 32 entries through the window with the tracker
-model of dv/model/el_track_model.py. The stimulus plays the two queues,
-the injection register and the insert stage. A free entry is compared by
-its state alone, because the specification gives it no line or count."""
+pulse and count, and the entries through the window with the tracker model
+of dv/model/el_track_model.py. The stimulus plays the two queues, the
+injection register and the insert stage. A free entry is compared by its
+state alone, because the specification gives it no line or count. The
+plusarg track_entries gives the harness's entry count, for the suite that
+runs the random tests at four entries."""
 
 import random
 from collections import Counter
@@ -32,6 +34,7 @@ from model.el_track_model import (
 )
 
 CLOCK_NS = 10
+WINDOW = 32
 ENTRIES = 32
 LEAK_RESET = 600_000_000
 EV_ERROR = 0
@@ -119,7 +122,8 @@ class Bench:
         self.dut = dut
         self.rng = random.Random(seed)
         self.traffic = traffic or Traffic()
-        self.model = TrackModel()
+        self.entries = int(cocotb.plusargs.get("track_entries", ENTRIES))
+        self.model = TrackModel(self.entries)
         self.data_queue = []
         self.tag_queue = []
         self.inject = None
@@ -227,10 +231,14 @@ class Bench:
 
     async def check_window(self):
         dut = self.dut
-        for index in range(ENTRIES):
+        for index in range(WINDOW):
             dut.track_index_i.value = index
             await Timer(10, unit="ps")
             got = unpack_entry(int(dut.track_entry_o.value))
+            if index >= self.entries:
+                if got != unpack_entry(0):
+                    self.fail(f"window index {index} beyond the entries shows {got}")
+                continue
             want = self.model.entries[index]
             self.stats[f"state{want.state}"] += 1
             if got["state"] != want.state:
