@@ -169,28 +169,31 @@ module bgw_el_log
   // ---------------------------------------------------------------------------
   // Head registers
   // ---------------------------------------------------------------------------
-  // The read data is registered once before the head, so the head follows a
-  // pop or a write into an empty log at the third edge. Words never written
-  // are masked, because the RAM has no reset.
+  // The head is loaded straight from the read data, so it shows the log as it
+  // was two edges before. A pop clears it at its edge and the next one, which
+  // hides the popped event still in flight. Words never written are masked,
+  // because the RAM has no reset.
   logic              read_valid_q;
-  logic              data_valid_q;
-  bgw_el_log_entry_t data_q;
+  logic              popped_q;
   logic              head_valid_q;
   bgw_el_log_entry_t head_q;
 
   always_ff @(posedge clk_i or negedge por_ni) begin
     if (!por_ni) begin
       read_valid_q <= 1'b0;
-      data_valid_q <= 1'b0;
-      data_q       <= '0;
+      popped_q     <= 1'b0;
       head_valid_q <= 1'b0;
       head_q       <= '0;
     end else begin
       read_valid_q <= read_enable;
-      data_valid_q <= read_valid_q;
-      data_q       <= read_valid_q ? read_data : '0;
-      head_valid_q <= data_valid_q;
-      head_q       <= data_q;
+      popped_q     <= log_pop;
+      if (log_pop || popped_q || !read_valid_q) begin
+        head_valid_q <= 1'b0;
+        head_q       <= '0;
+      end else begin
+        head_valid_q <= 1'b1;
+        head_q       <= read_data;
+      end
     end
   end
 
@@ -284,8 +287,11 @@ module bgw_el_log
   `BGW_ASSERT(a_stage_range, stage_count_q <= StageCountW'(StageDepth), clk_i, por_ni)
   `BGW_ASSERT(a_pointers, write_ptr_q - read_ptr_q == LogIdxW'(count_q), clk_i, por_ni)
 
-  // The head shows the log as it was three edges before
-  `BGW_ASSERT(a_head_valid, ##3 (head_valid_o == ($past(count_q, 3) != '0)), clk_i, por_ni)
+  // The head shows the log as it was two edges before, and nothing for two
+  // cycles after a pop
+  `BGW_ASSERT(a_head_valid,
+              ##2 (head_valid_o == ($past(count_q, 2) != '0 && !$past(log_pop, 1)
+                                    && !$past(log_pop, 2))), clk_i, por_ni)
 
   `BGW_COVER(c_stage_full, stage_count_q == StageCountW'(StageDepth), clk_i, por_ni)
   `BGW_COVER(c_log_drop, log_drop && pop_i, clk_i, por_ni)

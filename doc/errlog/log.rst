@@ -85,24 +85,26 @@ and ``LOST_EVENTS`` takes all of them, stopping at ``2^32 - 1``.
 ------------------
 
 The RAM is read at the read pointer in every cycle in which the count is not
-zero. The read data passes one register before the head registers, so the
-head follows the log by three edges, as the table below gives for a pop at
-edge ``P``.
+zero, and the read data is loaded straight into the head registers. The head
+therefore shows the log as it was two edges before. A pop clears
+``head_valid_o`` and the head at its own edge and the next, which hides the
+read of the popped event still in flight. The table below gives the steps for
+a pop at edge ``P``.
 
-=====  ========================================================
+=====  ============================================================
 Edge   Step
-=====  ========================================================
-P      Read pointer and count updated
-P + 1  RAM read at the new read pointer
-P + 2  Read data registered, masked to zero if the log was empty
-P + 3  Head registers and ``head_valid_o`` updated
-=====  ========================================================
+=====  ============================================================
+P      Read pointer and count updated, head cleared
+P + 1  RAM read at the new read pointer, head cleared
+P + 2  Head registers loaded, ``head_valid_o`` set if the log holds
+       an event
+=====  ============================================================
 
-An event written into an empty log at edge ``E`` is shown from edge ``E + 3``
-in the same way. Until then the head shows what it showed before. The read
-never meets a write of the same word, because that word is written only when
-the log is empty, when no read is made, and a full log takes no write. Words
-that were never written are masked, because the RAM has no reset.
+An event written into an empty log at edge ``w`` is read at ``w + 1`` and
+shown from edge ``w + 2``. The head is zero while ``head_valid_o`` is low. The
+read never meets a write of the same word, because that word is written only
+when the log is empty, when no read is made, and a full log takes no write.
+Words that were never written are masked, because the RAM has no reset.
 
 2.5 First-error registers
 -------------------------
@@ -158,6 +160,6 @@ Assertion          Property
 ``a_stage_range``  The staging queue holds at most 4 events
 ``a_pointers``     The write pointer less the read pointer equals the count,
                    modulo 64
-``a_head_valid``   ``head_valid_o`` equals the count being non-zero three
-                   edges before
+``a_head_valid``   ``head_valid_o`` is set exactly when the count was non-zero
+                   two edges before and neither of the last two edges popped
 =================  ==========================================================
