@@ -409,9 +409,13 @@ class ErrlogEnv:
 
         compare("pready_o", out.pready)
         if out.pready:
+            access = self.model.accesses[-1]
+            name = f"{'write' if access.write else 'read'} of {access.addr:#05x}"
             compare("pslverr_o", out.pslverr)
             if out.prdata_mask:
                 compare("prdata_o", out.prdata, out.prdata_mask)
+            if self.mismatches and self.mismatches[-1].startswith(f"cycle {self.cycle}: p"):
+                self.mismatches[-1] += f" ({name})"
         if out.irq_known:
             compare("irq_o", out.irq)
         compare("fatal_o", out.fatal)

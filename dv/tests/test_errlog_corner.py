@@ -291,3 +291,34 @@ async def report_before_warm_reset(env):
         assert seen == kept
     assert (await env.read_wide("DATA_LOST_LO"))[0] >= 1
     await env.audit()
+
+
+@errlog_test()
+async def events_in_one_cycle(env):
+    """A tracker event and a RETIRE event in one cycle, followed by tracker events, keep their order."""
+    await env.write("THRESHOLD", 15)
+    for lead in (0, 1, 2):
+        start = env.cycle + 2
+        for k in range(4):
+            env.report_at(0, Report(0, 200 + 10 * lead + k, 1), start + lead + k)
+        await env.transfer(1, "CMD", ((300 + lead) << 16) | (2 << 12) | OP_INSERT, at=start)
+        await settled(env)
+    events = await env.drain_log()
+    assert len(events) == 15
+    await env.audit()
+
+
+@errlog_test()
+async def enable_write_at_report(env):
+    """Reports in the cycles around a CTRL write that disables, then enables, each kind."""
+    for ctrl in (0x25, 0x27, 0x26, 0x27):
+        for offset in (-1, 0, 1, 2):
+            await env.cycles(3)
+            start = env.cycle
+            env.report_at(0, Report(0, 20 + offset, 1), start + 2 + offset)
+            env.report_at(1, Report(0, 30 + offset, 1), start + 2 + offset)
+            await env.transfer(1, "CTRL", ctrl, at=start)
+            await env.write("CTRL", 0x27 if ctrl != 0x27 else 0x24)
+    await env.write("CTRL", 0x27)
+    await settled(env)
+    await env.audit()
