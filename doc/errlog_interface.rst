@@ -109,8 +109,13 @@ report at a port in cycle 0 is sampled at edge 1.
 ----------
 
 ``por_ni`` clears the whole logger. It is asserted asynchronously and released
-through a two-flop synchronizer, so the logger leaves reset at the second edge
-after ``por_ni`` rises.
+through a two-flop synchronizer at the second edge after ``por_ni`` rises
+(edge ``R``), where the sticky state and the time base leave reset. The warm
+reset's synchronizer is held asserted by the power-on reset and releases two
+edges later, so everything that the warm reset clears, the ports included,
+leaves the power-on reset at edge ``R + 2``, as after a warm reset with
+``W1`` = ``R + 2``. The first report taken after a power-on reset is one in
+cycle ``R + 2``.
 
 ``rst_ni`` is the warm reset. It enters through a two-flop synchronizer that
 ``por_ni`` clears, so the warm reset is asserted at the second edge after
@@ -258,13 +263,29 @@ stays allocated and counting until the insert stage's outcome (section 6.1).
 --------
 
 With ``LEAK_PERIOD`` = ``N`` of 1 or more, a leak tick occurs at every ``N``-th
-edge, counted from the end of the last power-on or warm reset and from each
+edge, counted from the warm reset's release (``W1``, or ``R + 2`` after a
+power-on reset) and from each
 write of ``LEAK_PERIOD_LO`` or ``LEAK_PERIOD_HI`` (the ``N``-th edge after the
 write's performing edge is the first tick). ``LEAK_PERIOD`` = 0 stops the
 leak. At a tick every non-zero count is decreased by one. A counting or parked
 entry whose count is zero after the tick is freed, unless a report updates it
 at that edge. A report and a tick on one entry at one edge both apply, the
-tick first: count = min(15, max(count - 1, 0) + repeat count).
+tick first: count = min(15, max(count - 1, 0) + repeat count). A write of
+``LEAK_PERIOD`` gives no tick at its own performing edge.
+
+The changes at one edge apply in this order:
+
+1. the leak tick, to every entry, so a report that misses at a tick edge sees
+   the entries freed by the tick as free, and a victim is chosen from the
+   counts after the tick;
+2. the report's update;
+3. the insert stage's outcome for the candidate (free or park), so a report
+   on the candidate's entry at the result edge hits it first;
+4. an unpark, so an entry parked at the edge of a ``THRESHOLD`` or ``WAY_CAP``
+   write or of a remove is counting after it.
+
+An entry that is pending at a tick and parked at the same edge is not freed
+at that edge, even with a count of zero. The next tick frees it.
 
 5.4 Candidates
 --------------
@@ -290,6 +311,9 @@ untracked report is not logged when its line is that of the last untracked
 report logged. A correctable hit, and any report on a parked entry, gives no
 event. An event carries the queue entry's report fields and repeat count, its
 port, and the ``INJECTED`` flag of an injection.
+
+``TRACK_DATA`` of a free entry shows state 0 and count 0 with the line that
+the entry last held.
 
 6 Retirement
 ============
@@ -343,7 +367,9 @@ An acknowledge is taken in a cycle in which ``retire_req_o`` is high,
 ``retire_ack_i`` is high and ``retire_ack_tag_i`` equals ``retire_tag_o``. The
 owed bit clears and ``retire_req_o`` falls at the next edge. A cycle with
 ``retire_ack_i`` high that is not taken increases ``STALE_ACKS`` and sets
-``IRQ_STATUS.STALE_ACK``, and changes nothing else.
+``IRQ_STATUS.STALE_ACK``, and changes nothing else, except in cycles ``W0`` to
+``W1 - 1`` of a warm reset, when the acknowledge port is in reset and an
+acknowledge is ignored and not counted.
 
 A request that has been high for ``TIMEOUT`` cycles without an acknowledge is
 withdrawn: ``retire_req_o`` falls at the edge that ends its ``TIMEOUT``-th
