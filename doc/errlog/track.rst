@@ -125,8 +125,9 @@ keeps the line it held and shows a count of zero.
 A 48-bit counter holds the number of the coming edge within the leak period,
 starting at 1. The tick is taken at an edge when the counter equals
 ``leak_period_i`` and the period is not zero, and the counter then returns
-to 1. The counter is set to 1 by the warm reset, so it also starts at the end
-of a power-on reset, and by ``leak_restart_i``. The ``N``-th edge after a
+to 1. The counter is set to 1 by the warm reset and by ``leak_restart_i``.
+The warm reset's synchronizer is held by the power-on reset, so after a
+power-on reset the period starts at ``R + 2``, where it releases. The ``N``-th edge after a
 reset or a write is then the first tick. No tick is taken at the performing
 edge of a ``LEAK_PERIOD`` write, because the period restarts there. A period
 of zero holds the counter at 1.
@@ -279,7 +280,7 @@ the testbench ``tb_el_track_unit``. A model of the tracker, written from the
 specification's section on the tracker, gives the expected takes, entries,
 candidates, events and ``UNTRACKED`` at every edge, with the order of section
 2.4. Every cycle the testbench compares them with the tracker, and every
-entry through the window, a free entry by its state alone. The stimulus plays
+entry through the window. The stimulus plays
 the two queues, the injection register, the insert stage with its outcomes,
 the unpark pulses and the configuration writes.
 

@@ -4,8 +4,7 @@
 # =============================================================================
 """Written from the error logger interface specification, section 5 (pick,
 entries, leak, candidates, events), section 8.4 (injection) and the meeting
-rules of section 9. Where the specification leaves the order at one edge
-open, the model takes the order of the tracker's design section: a leak tick
+rules of section 9. The changes at one edge follow section 5.3: a leak tick
 first, then the report, then a candidate outcome, then an unpark.
 
 The caller gives every edge's inputs as they stand in the cycle that ends at

@@ -5,9 +5,8 @@
 """Every cycle compares the takes, the candidate, the event, the untracked
 pulse and count, and the entries through the window with the tracker model
 of dv/model/el_track_model.py. The stimulus plays the two queues, the
-injection register and the insert stage. A free entry is compared by its
-state alone, because the specification gives it no line or count. The
-plusarg track_entries gives the harness's entry count, for the suite that
+injection register and the insert stage. A free entry shows count 0 and
+the line it last held. The plusarg track_entries gives the harness's entry count, for the suite that
 runs the random tests at four entries."""
 
 import random
@@ -241,11 +240,13 @@ class Bench:
                 continue
             want = self.model.entries[index]
             self.stats[f"state{want.state}"] += 1
-            if got["state"] != want.state:
+            if (got["state"], got["set"], got["way"], got["count"]) != (
+                want.state,
+                want.set,
+                want.way,
+                want.count,
+            ):
                 self.fail(f"entry {index} {got}, expected {want}")
-            if want.state != FREE:
-                if (got["set"], got["way"], got["count"]) != (want.set, want.way, want.count):
-                    self.fail(f"entry {index} {got}, expected {want}")
 
     # -------------------------------------------------------------------------
     # Stimulus
