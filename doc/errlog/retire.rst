@@ -274,3 +274,19 @@ Assertion                  Property
 
 Only one outstanding request can exist, because the machine has one tag
 register.
+
+6 Unit suites
+=============
+
+The suites below run the unit alone in ``dv/tb/tb_el_retire_unit.sv``. Every
+output is compared in every cycle with a reference model of the unit written
+from the interface specification, under random candidates, commands,
+acknowledges, lookups, way caps, timeouts and warm resets, and one directed
+test removes the oldest owed entry at the request's rising edge.
+
+================================  =======  ===================================
+Target                            Entries  Emphasis
+================================  =======  ===================================
+``make test-el_retire_unit``      4        Full table, way caps, removes
+``make test-el_retire_unit64``    64       The product's table size
+================================  =======  ===================================
