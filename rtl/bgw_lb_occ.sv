@@ -264,9 +264,9 @@ module bgw_lb_occ
   // ---------------------------------------------------------------------------
   // Slice-domain strobes
   // ---------------------------------------------------------------------------
-  // Every strobe comes from core registers that the core reset clears, and is
-  // blocked while the core side still sees the slice reset, so a strobe raised
-  // before a short slice reset never lands on the freshly reset state.
+  // Every strobe comes from core registers, which rst_ni clears only at clk_i
+  // edges, and is blocked while the core side still sees the slice reset, so
+  // a strobe raised before a short slice reset never lands on the reset state.
   logic take_strobe;
   logic sel_core_strobe;
   logic sel_tester_strobe;

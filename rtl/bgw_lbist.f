@@ -3,6 +3,7 @@ bgw_lb_pkg.sv
 bgw_lb_pshift_pkg.sv
 bgw_sync.sv
 bgw_rst_sync.sv
+bgw_rst_sync_edge.sv
 bgw_clk_gate.sv
 bgw_clk_mux.sv
 bgw_reg_port.sv

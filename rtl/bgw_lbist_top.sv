@@ -69,10 +69,15 @@ module bgw_lbist_top
   // ---------------------------------------------------------------------------
   // Reset synchronizers
   // ---------------------------------------------------------------------------
+  // The core reset asserts and releases at rising edges of clk_i, so that no
+  // register of the core domain changes between edges. Every strobe into the
+  // clock controller's slice-side registers, both gate enables and the
+  // multiplexer select come from that domain: the register file, the
+  // sequencer, the clock controller and the TAP's core side.
   logic rst_core_n;
   logic rst_tck_n;
 
-  bgw_rst_sync u_rst_sync_core (
+  bgw_rst_sync_edge u_rst_sync_core (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .rst_no(rst_core_n)
