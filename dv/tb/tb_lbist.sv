@@ -176,15 +176,39 @@ module tb_lbist #(
   // ---------------------------------------------------------------------------
   // Clock monitor
   // ---------------------------------------------------------------------------
+  logic [31:0] phase_errors;
+  logic [31:0] edge_errors;
+
   bgw_lb_clock_monitor u_clock_monitor (
       .clk_i          (clk_i),
       .test_clk_i     (test_clk_i),
       .scan_clk_i     (scan_clk_o),
       .enable_i       (monitor_en_i),
-      .errors_o       (clock_errors_o),
+      .errors_o       (phase_errors),
       .core_pulses_o  (core_pulses_o),
       .tester_pulses_o(tester_pulses_o)
   );
+
+  // Gate enables, select and slice-side strobes change only at clk_i edges
+  bgw_lb_edge_monitor u_edge_monitor (
+      .clk_i           (clk_i),
+      .test_clk_i      (test_clk_i),
+      .rst_ni          (rst_ni),
+      .enable_i        (monitor_en_i),
+      .slice_rst_n_i   (u_top.u_occ.slice_rst_n),
+      .slice_in_reset_i(u_top.u_occ.slice_in_reset),
+      .tester_mode_i   (u_top.u_occ.tester_mode),
+      .core_en_i       (u_top.u_occ.core_en),
+      .tester_en_i     (u_top.u_occ.tester_en_q),
+      .select_i        (u_top.u_occ.tester_sel_q),
+      .slice_state_i   ({u_top.u_occ.func_owner_q, u_top.u_occ.test_mode_q,
+                         u_top.u_occ.tester_sel_q}),
+      .strobes_i       ({u_top.u_occ.take_strobe, u_top.u_occ.sel_core_strobe,
+                         u_top.u_occ.sel_tester_strobe}),
+      .errors_o        (edge_errors)
+  );
+
+  assign clock_errors_o = phase_errors + edge_errors;
 
   // ---------------------------------------------------------------------------
   // Edge log: one line for each core edge while edge_log_i is high

@@ -45,6 +45,8 @@ class TesterDriver:
         self.update = getattr(dut, names["update"])
         self.inputs = getattr(dut, names["inputs"])
         self.output = getattr(dut, names["output"])
+        # The tester raises no clock edge while the core reset pin is low
+        self.core_reset = getattr(dut, "rst_ni", None)
         self.core_period_ps = core_period_ps
         self.period_ps = period_ps
         self.high_ps = period_ps // 2
@@ -82,11 +84,23 @@ class TesterDriver:
         strobed = strobe_value(self.output.value)
         await Timer(STROBE_PS, unit="ps")
 
+        await self.wait_core_reset()
         self.clock.value = 1
         await Timer(self.high_ps, unit="ps")
         self.clock.value = 0
         await Timer(HOLD_PS, unit="ps")
         return strobed
+
+    async def wait_core_reset(self):
+        """Section 7: in a tester mode ``test_clk_i`` has no rising edge while ``rst_ni`` is low.
+
+        The rise waits for the pin to rise and then one more core cycle.
+        """
+        if self.core_reset is None or str(self.core_reset.value) == "1":
+            return
+        while str(self.core_reset.value) != "1":
+            await self.core_reset.value_change
+        await Timer(self.core_period_ps, unit="ps")
 
     async def shift(self, words, update_first=False):
         """One shift edge for each channel word, strobes returned in order.
