@@ -89,6 +89,15 @@ module tb_lbist #(
 
   assign max_len_o = 16'(MaxLen);
 
+  // Power-on: the core reset takes effect only at clk_i edges, so from the
+  // random start state it is held in effect until the clock has run three
+  // edges with rst_ni low, as after the specification's four edges
+  initial begin
+    force u_top.rst_core_n = 1'b0;
+    repeat (3) @(posedge clk_i);
+    #0.1 release u_top.rst_core_n;
+  end
+
   // ---------------------------------------------------------------------------
   // Subsystem
   // ---------------------------------------------------------------------------

@@ -250,10 +250,16 @@ class LbistEnv:
         for name in ("tester_se_i", "tester_update_i", "tester_si_i", "tms_i", "tdi_i",
                      "tck_i", "test_clk_i", "fault_we_i", "fault_index_i", "fault_kind_i",
                      "fault_cell_i", "fault_chain_i", "fault_position_i", "x_chains_i",
-                     "x_literal_i", "probe_chain_i", "monitor_en_i", "edge_log_i",
-                     "apb_psel", "apb_penable", "apb_pwrite", "apb_paddr", "apb_pwdata",
-                     "apb_pstrb", "apb_pprot"):
+                     "x_literal_i", "probe_chain_i", "monitor_en_i", "edge_log_i"):
             getattr(dut, name).value = 0
+        # The core reset takes effect two core edges after rst_ni falls, so a transfer that
+        # an earlier test left open keeps its APB inputs until then; undriven ones start at 0
+        apb_names = ("apb_psel", "apb_penable", "apb_pwrite", "apb_paddr", "apb_pwdata",
+                     "apb_pstrb", "apb_pprot")
+        held = [name for name in apb_names if getattr(dut, name).value.is_resolvable]
+        for name in apb_names:
+            if name not in held:
+                getattr(dut, name).value = 0
         dut.x_seed_i.value = 1
         dut.quiesce_delay_i.value = 8
         cocotb.start_soon(Clock(dut.clk_i, CLK_PERIOD_PS, unit="ps").start(start_high=False))
@@ -263,6 +269,8 @@ class LbistEnv:
         if test_clock:
             await self.test_clock(True)
         await ClockCycles(dut.clk_i, 4)
+        for name in held:
+            getattr(dut, name).value = 0
         dut.slice_rst_ni.value = 1
         await ClockCycles(dut.clk_i, 4)
         dut.trst_ni.value = 1

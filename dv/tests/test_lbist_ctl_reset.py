@@ -15,6 +15,11 @@ from test_lbist_ctl import (
 
 QUIESCE_DELAY = 8
 
+# The core reset takes effect at the second clk_i edge after rst_ni falls (specification,
+# section 3.2): that edge is a normal edge, and the first edge that shows the reset is the
+# third after the fall
+CORE_RESET_EDGES = 2
+
 
 def run_config(env, seed):
     return RunConfig(seed=seed, patterns=2, shift_len=env.max_len, divider=2, capture=3,
@@ -311,13 +316,14 @@ async def core_reset_each_phase(env):
         await env.cycles(10)
         records = await env.edge_log_stop()
         edges = by_edge(records)
+        # The pin falls after ``edge`` and the reset takes effect CORE_RESET_EDGES later
         for record in records:
-            if record.edge <= edge:
+            if record.edge <= edge + CORE_RESET_EDGES:
                 continue
             assert record.scan_en == 0 and record.quiesce_req == 0, (
                 f"{label}: scan_en_o or quiesce_req_o high at edge {record.edge}")
             assert record.test_mode == int(taken), f"{label}: test_mode_o at edge {record.edge}"
-            if record.edge > edge + 1:
+            if record.edge > edge + CORE_RESET_EDGES + 1:
                 assert record.pulse == int(not taken), (
                     f"{label}: scan pulse {record.pulse} at edge {record.edge}")
         values = await read_all(env)

@@ -14,7 +14,9 @@ from model.lbist_model import REG, T0
 from test_lbist_ctl import (
     TapTiming, TimedApb, by_edge, check_reset_values, configure, irq_rise, level, read_all,
 )
-from test_lbist_ctl_reset import begin_run, check_schedule_until, run_after, run_config
+from test_lbist_ctl_reset import (
+    CORE_RESET_EDGES, begin_run, check_schedule_until, run_after, run_config,
+)
 from test_lbist_tester import TesterBench, compare_strobes
 
 LOW_PHASE_PS = CLK_PERIOD_PS - CLK_PERIOD_PS // 2
@@ -45,6 +47,14 @@ async def at_offset(env, edge, offset):
 def first_edge_after(edge, offset):
     """First core edge that rises after a fall at ``edge`` plus ``offset``."""
     return edge if offset < 0 else edge + 1
+
+
+def first_edge_after_core_reset(edge, offset):
+    """First core edge that shows a core reset whose pin falls at ``edge`` plus ``offset``.
+
+    The reset takes effect at the second edge after the fall, which is still a normal edge.
+    """
+    return first_edge_after(edge, offset) + CORE_RESET_EDGES
 
 
 async def release_pin(env, pin, cycles):
@@ -99,6 +109,8 @@ def run_points(config):
     capture = T0 + step + config.settle + 1
     return [
         ("quiesce wait", None),
+        ("e0-2", -2),
+        ("e0-1", -1),
         ("e0", 0),
         ("e0+1", 1),
         ("e0+2", 2),
@@ -121,11 +133,13 @@ def point_edge(start, e0, point):
 # Core reset off the grid in a run
 # -----------------------------------------------------------------------------
 def before_take(point, offset):
-    """The reset falls after the acknowledge edge e0 and before e0+1 rises."""
-    return (point, offset > 0) in ((0, True), (1, False))
+    """The reset takes effect at the acknowledge edge e0: its pin falls after e0-2 and before
+    e0-1 rises."""
+    return (point, offset > 0) in ((-2, True), (-1, False))
 
 
-async def core_reset_run_cases(env, window):
+async def core_reset_run_cases(env, window, cases=None):
+    """Core resets in a run, the cases of ``window`` or ``cases`` (name, point, offset)."""
     dut = env.dut
     bus = TimedApb(env)
     config = run_config(env, 0xC0DE5)
@@ -137,12 +151,9 @@ async def core_reset_run_cases(env, window):
         label = label_of(f"core reset in {name}", f"edge {edge}", offset)
         await at_offset(env, edge, offset)
         dut.rst_ni.value = 0
-        await Timer(1, unit="ps")
-        assert level(dut.scan_en_o) == 0 and level(dut.quiesce_req_o) == 0, (
-            f"{label}: scan_en_o or quiesce_req_o high in the reset")
         release = await release_pin(env, dut.rst_ni, 5)
         env.model.core_reset()
-        first_after = first_edge_after(edge, offset)
+        first_after = first_edge_after_core_reset(edge, offset)
         # The slice is taken at e0+1, so a reset before that edge leaves it functional
         taken = point is not None and first_after > e0 + 1
 
@@ -190,7 +201,8 @@ async def core_reset_run_cases(env, window):
         if count[0] % 6 == 0:
             await run_after(env, 0xC500 + count[0], f"run after {label}")
 
-    cases = [case for case in run_cases(config) if before_take(case[1], case[2]) == window]
+    if cases is None:
+        cases = [case for case in run_cases(config) if before_take(case[1], case[2]) == window]
     await every_case(env, cases, body)
     await run_after(env, 0xC5FF, "run after every core reset")
 
@@ -204,8 +216,8 @@ async def core_reset_off_grid_in_run(env):
 
 @lbist_test(test_clock=False)
 async def core_reset_after_acknowledge(env):
-    """Core reset after the acknowledge edge e0 and before e0+1: the slice would have been taken
-    at e0+1, so it keeps its functional clock."""
+    """Core reset that takes effect at the acknowledge edge e0, its pin falling after e0-2 and
+    before e0-1: the slice would have been taken at e0+1, so it keeps its functional clock."""
     await core_reset_run_cases(env, window=True)
 
 
@@ -388,8 +400,11 @@ class TesterEdges:
         return write, await task
 
 
-def tester_cases():
+def tester_cases(kind):
     points = [("entry", 1), ("entry", 3), ("entry", 4), ("exit", 1), ("exit", 3)]
+    if kind == "core":
+        # A core reset whose pin falls before w-1 takes effect at w, before the take at w+1
+        points = [("entry", -1)] + points
     return [(name, target, offset) for name, target in points for offset in OFFSETS]
 
 
@@ -429,7 +444,9 @@ async def mode_change_with_reset(env, tester, kind, name, target, offset):
     write, result = await tester.mode_write(mode, inject, target, offset)
     label = label_of(f"{kind} reset in {name}", f"w+{target}", offset)
     first_after = first_edge_after(write + target, offset)
-    # The slice is taken at w+1, so a core reset before that edge leaves it functional
+    if kind == "core":
+        first_after = first_edge_after_core_reset(write + target, offset)
+    # The slice is taken at w+1, so a core reset in effect before that edge leaves it functional
     taken = kind != "core" or name != "entry" or first_after > write + 1
     await env.cycles(8)
 
@@ -503,7 +520,7 @@ async def mode_change_with_reset(env, tester, kind, name, target, offset):
 
 
 def before_entry_takes(name, target, offset):
-    return name == "entry" and target == 1 and offset < 0
+    return name == "entry" and target == -1 and offset < 0
 
 
 async def tester_mode_change_resets(env, kind, window=False):
@@ -513,21 +530,22 @@ async def tester_mode_change_resets(env, kind, window=False):
     async def body(name, target, offset):
         await mode_change_with_reset(env, tester, kind, name, target, offset)
 
-    cases = [case for case in tester_cases() if before_entry_takes(*case) == window]
+    cases = [case for case in tester_cases(kind) if before_entry_takes(*case) == window]
     await every_case(env, cases, body)
 
 
 @lbist_test(test_clock=False)
 async def core_reset_in_tester_mode_change(env):
-    """Core reset at sub-cycle offsets after w+1, at w+3 and w+4 of a tester mode entry and at w+1
-    and w+3 of an exit: the slice stays held with no pulse, MODE functional."""
+    """Core reset at sub-cycle offsets after w-1, at w+1, w+3 and w+4 of a tester mode entry and at
+    w+1 and w+3 of an exit: the slice stays held with no pulse, MODE functional."""
     await tester_mode_change_resets(env, "core")
 
 
 @lbist_test(test_clock=False)
 async def core_reset_before_entry_edge(env):
-    """Core reset between the edge w at which a tester mode is written and w+1: the slice would
-    have been taken at w+1, so it stays functional, with MODE functional."""
+    """Core reset that takes effect at the edge w at which a tester mode is written, its pin
+    falling between w-2 and w-1: the slice would have been taken at w+1, so it stays functional,
+    with MODE functional."""
     await tester_mode_change_resets(env, "core", window=True)
 
 
@@ -565,6 +583,8 @@ async def burst_with_reset(env, tester, kind, target, offset):
     label = label_of(f"{kind} reset in a capture burst", f"a+{target}", offset)
     await at_offset(env, a + target, offset)
     first_after = first_edge_after(a + target, offset)
+    if kind == "core":
+        first_after = first_edge_after_core_reset(a + target, offset)
     burst = list(range(a + settle + 3, a + settle + capture + 3))
     if kind == "core":
         release = await core_reset_now(env)
@@ -613,7 +633,8 @@ async def burst_with_reset(env, tester, kind, target, offset):
     await tester.leave()
 
 
-async def tester_burst_resets(env, kind):
+async def tester_burst_resets(env, kind, cases_of=None):
+    """Resets of ``kind`` in a capture burst; ``cases_of(bench)`` gives (target, offset) cases."""
     tester = TesterEdges(env)
     await env.tap_init()
     tester.bench = TesterBench(env)
@@ -621,6 +642,8 @@ async def tester_burst_resets(env, kind):
     targets = (2, bench.settle + 3, bench.settle + bench.capture_count + 2,
                bench.settle + bench.capture_count + 5)
     cases = [(target, offset) for target in targets for offset in OFFSETS]
+    if cases_of is not None:
+        cases = cases_of(bench)
 
     async def body(target, offset):
         await burst_with_reset(env, tester, kind, target, offset)

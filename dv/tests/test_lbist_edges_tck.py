@@ -13,6 +13,7 @@ from lbist_env import ALL_WORD, CLK_PERIOD_PS, IR_REG, TCK_PERIOD_PS, RunConfig,
 from model import lbist_model as lm
 from model.lbist_model import REG
 from test_lbist_ctl import TimedApb, by_edge, check_reset_values, configure, level, read_all
+from test_lbist_ctl_reset import CORE_RESET_EDGES
 from test_lbist_edges import LOW_PHASE_PS, at_offset, first_edge_after, release_pin
 from test_lbist_tester import TesterBench, compare_strobes
 
@@ -380,7 +381,8 @@ async def slice_reset_in_bypass_shift(env):
 # -----------------------------------------------------------------------------
 # Core reset in a tester-clock shift
 # -----------------------------------------------------------------------------
-async def core_reset_shift_cases(env, modes):
+async def core_reset_shift_cases(env, modes, cases=None):
+    """Core resets in a tester shift, the cases of ``modes`` or ``cases`` (mode, offset, phase)."""
     dut = env.dut
     bus = TimedApb(env)
     await env.tap_init()
@@ -393,14 +395,15 @@ async def core_reset_shift_cases(env, modes):
         count[0] += 1
         trace, task, applied, fall = await shift_to_reset(env, bench, mode, phase, offset, rng)
 
+        # The reset takes effect at the second core edge after the fall, and the tester
+        # raises no clock edge while the pin is low (section 7)
         dut.rst_ni.value = 0
-        first_after = env.edge + 1
-        await Timer(1, unit="ps")
+        first_after = env.edge + 1 + CORE_RESET_EDGES
+        release = await release_pin(env, dut.rst_ni, 5)
         for port in ("scan_en_o", "tester_so_o", "chain_si_o", "quiesce_req_o"):
             value = getattr(dut, port).value
             assert set(str(value)) == {"0"}, f"{label}: {port} {value} in the core reset"
         assert level(dut.test_mode_o) == 1, f"{label}: test_mode_o low in the core reset"
-        release = await release_pin(env, dut.rst_ni, 5)
 
         # First access, the tester still shifting
         first = await bus.read("STATUS", edge=release + 4)
@@ -428,15 +431,16 @@ async def core_reset_shift_cases(env, modes):
         await tester_session(env, bench, mode, rng, label)
         await run_after_session(env, bench, mode, 0xC200 + count[0], label)
 
-    cases = [case for case in shift_cases() if case[0] in modes]
+    if cases is None:
+        cases = [case for case in shift_cases() if case[0] in modes]
     await each_case(env, bench, cases, body)
 
 
 @lbist_test(test_clock=False)
 async def core_reset_in_compressed_shift(env):
     """Core reset against the tester clock's edges and phases in compressed mode, the tester
-    clock kept running: no cut pulse and none after the reset, the slice held, reset values
-    in the first cycle, then a session and a run."""
+    clock kept running with no rising edge while rst_ni is low: no cut pulse and none after
+    the reset, the slice held, reset values in the first cycle, then a session and a run."""
     await core_reset_shift_cases(env, (lm.MODE_COMPRESSED,))
 
 
@@ -802,7 +806,7 @@ async def core_reset_before_tap_result(env):
         release = await cocotb.start_soon(inject())
         await driver
         env.model.core_reset()
-        first_after = first_edge_after(w + target, offset)
+        first_after = first_edge_after(w + target, offset) + CORE_RESET_EDGES
         taken = held or (kind == "mode" and first_after > w + 1)
         status = lm.STATUS_TEST_MODE if taken else 0
         first = await bus.read("STATUS", edge=release + 4)

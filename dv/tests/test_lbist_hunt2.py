@@ -14,6 +14,7 @@ from model import lbist_encoder as enc
 from model import lbist_model as lm
 from model.lbist_model import ALL_CHAINS, CHAINS_PER_CHANNEL, NUM_CHANNELS, REG
 from test_lbist_ctl import TapTiming, TimedApb, irq_done_pending, tap_enable_edge
+from test_lbist_ctl_reset import CORE_RESET_EDGES
 from test_lbist_tester import TesterBench, compare_strobes, encoded_pattern, scan_pulses
 
 MAX_CAPTURE = 4
@@ -546,8 +547,9 @@ async def lbist_around_tester_modes(env):
 async def core_reset_in_burst(env):
     """A core reset in a burst cuts no pulse, stops the rest and clears the LFSR to zero.
 
-    The reset falls once in the low phase after the burst's second pulse and
-    once in that pulse's high phase.
+    The reset falls once in the low phase after the burst's first pulse and
+    once in that pulse's high phase. It takes effect at the second core edge
+    after the fall, whose pulse is still given, and stops the fourth pulse.
     """
     dut = env.dut
     await env.tap_init()
@@ -564,11 +566,11 @@ async def core_reset_in_burst(env):
         first = await lower_enable(env, bench)
         wanted = burst_edges(first, settle, capture)
         if high_phase:
-            while env.edge < wanted[1] - 1:
+            while env.edge < wanted[0] - 1:
                 await FallingEdge(dut.clk_i)
             await RisingEdge(dut.clk_i)
         else:
-            while env.edge < wanted[1]:
+            while env.edge < wanted[0]:
                 await FallingEdge(dut.clk_i)
         await Timer(CLK_PERIOD_PS // 4, unit="ps")
         dut.rst_ni.value = 0
@@ -582,8 +584,9 @@ async def core_reset_in_burst(env):
         await env.cycles(20)
         records = await env.edge_log_stop()
         pulses = [edge for edge in pulse_edges(records) if edge >= first]
-        assert reset_edge == wanted[1]
-        assert pulses == wanted[:2], (
+        assert reset_edge == wanted[0]
+        given = [edge for edge in wanted if edge <= reset_edge + CORE_RESET_EDGES]
+        assert len(given) == 3 and pulses == given, (
             f"reset in the {phase} phase after edge {reset_edge}: pulses at {pulses} of {wanted}")
         assert all(r.test_mode == 1 for r in records), "core reset released the slice"
         model_burst(bench, len(pulses))
