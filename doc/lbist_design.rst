@@ -110,6 +110,25 @@ runs. The slice-domain registers (functional owner, multiplexer select and
 only on strobes from core-domain state, which a core reset holds at zero, so
 they keep their values through a core reset.
 
+The core reset of ``bgw_lbist_top`` comes from ``bgw_rst_sync_edge``, a
+wrapper that passes both edges of ``rst_ni`` through two flops of ``clk_i``,
+so it asserts and releases only just after a rising edge of ``clk_i``. It
+resets the register file, the sequencer, the clock controller, the TAP's core
+side and the scan units. Every register from which a slice-side strobe, a
+gate enable or the multiplexer select is computed (the sequencer's take and
+pulse, the burst and select strobes, the tester gate's enable, and the mode,
+configuration, start and abort registers and the TAP requests before them)
+is therefore cleared at a clock edge, with a whole cycle before the next edge
+that uses it. The asynchronous clear of the earlier revision could change one
+of them inside the setup window of an edge and leave ``test_mode_o``, the
+functional owner or the select metastable, or cut a pulse in a gate's latch.
+The release is at the same edge as that of ``bgw_rst_sync``. A synchronous
+assert delays every reset action by two edges, which the specification's
+section 3.2 states as the edge ``r``; the run and tester edge schedules are
+unchanged. The tester gate's enable still turns off at an edge of ``clk_i``,
+not of ``test_clk_i``, so the tester protocol keeps ``test_clk_i`` without a
+rising edge while ``rst_ni`` is low.
+
 4 Test plan
 ===========
 
@@ -166,6 +185,18 @@ first. It lowers the acknowledge when the request falls.
 The clock monitor measures every high and low phase of ``scan_clk_o`` and
 fails on a high phase shorter than the high phase of the clock that produced
 it, and on a low phase shorter than half a period of ``clk_i``, in every test.
+
+The edge monitor (``bgw_lb_edge_monitor``, beside the clock monitor) reads the
+clock controller by hierarchical reference and fails, in every test, when the
+core gate's enable, the multiplexer select, the slice-side state or the
+strobes into it change other than in the time step of a rising edge of
+``clk_i`` (the fall of the slice reset excepted, which the specification
+allows), when the tester gate's enable changes other than at such an edge or
+less than 1 ns before a rising edge of ``test_clk_i`` (a slice reset
+excepted), and when ``test_clk_i`` rises while ``rst_ni`` is low in a tester
+mode. Its errors add to the clock monitor's count. The tester driver keeps the
+last rule: it raises ``test_clk_i`` only one core cycle after ``rst_ni`` is
+high.
 
 4.3 Cover points
 ----------------

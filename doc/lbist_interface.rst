@@ -45,7 +45,7 @@ timed against ``test_clk_i`` (section 7).
 Port                   Dir   Width  Description
 =====================  ====  =====  ===============================================
 ``clk_i``              in    1      Core clock, 600 MHz
-``rst_ni``             in    1      Core reset, active low, asynchronous assert
+``rst_ni``             in    1      Core reset, active low, taken at ``clk_i`` edges
 ``tck_i``              in    1      Test clock, 50 MHz
 ``trst_ni``            in    1      Test reset, active low, asynchronous assert
 ``test_clk_i``         in    1      Tester shift clock, up to 100 MHz
@@ -148,28 +148,52 @@ left or stopped by a core reset, the owner becomes Held.
 3.2 Resets
 ----------
 
-Each reset is asserted asynchronously and released two cycles of its own
-clock after the pin rises. The slice-side state of the clock controller (the
-multiplexer select, the functional owner and ``test_mode_o``) is reset only by
-``slice_rst_ni``, released on ``clk_i``. The rest of the core logic, the LFSR
-and the MISR are reset by ``rst_ni``, the LFSR and the MISR to zero. The TAP is reset by ``trst_ni``.
+``trst_ni`` and ``slice_rst_ni`` are asserted asynchronously and released two
+cycles of their own clock after the pin rises, the slice reset on ``clk_i``.
+The slice-side state of the clock controller (the multiplexer select, the
+functional owner and ``test_mode_o``) is reset only by ``slice_rst_ni``. The
+rest of the core logic, the LFSR and the MISR are reset by ``rst_ni``, the
+LFSR and the MISR to zero. The TAP is reset by ``trst_ni``.
 
-A core reset alone stops the sequencer and any capture burst, lowers
-``scan_en_o`` and ``quiesce_req_o``, returns every register to its reset value
-(``MODE`` to functional) and turns both gate enables off, which the gates take
-only while their clocks are low, so no pulse is cut short. A slice that was
-taken stays taken: ``test_mode_o`` stays high and ``scan_clk_o`` stays low
-until ``slice_rst_ni`` is asserted. A slice that was not taken keeps its
-functional clock, also when the core reset asserts between ``e0`` and
-``e0+1``, or between ``w`` and ``w+1``. With ``boot_en_i`` high at the release, the boot run starts
-(section 5.4). While the core is in reset ``pready_o`` is low, so no APB
-transfer completes. A TAP register access follows the rules of ``bgw_top``
-for a core reset: one pending during the reset completes with the error
-status 64 core cycles after it ends and is not performed. An access that the
-core performed before the reset asserted, but whose result had not yet
-reached the TAP, completes in the same way and has taken effect. A tester
-mode write performed at ``w`` with the reset after edge ``w+1`` therefore
-leaves the slice taken, while ``MODE`` returns to functional with the reset.
+The core reset is taken at rising edges of ``clk_i`` only, both when it
+asserts and when it ends, so that no core register changes between two edges
+of ``clk_i``. Every strobe into the slice-side state, both gate enables and
+the multiplexer select come from core registers, and a core reset therefore
+never changes one of them close to an edge that uses it. The core reset
+takes effect at edge ``r``, the second rising edge of ``clk_i`` after
+``rst_ni`` falls, or the third when the fall meets the setup time of the
+first. Edge ``r`` is a normal edge of the whole subsystem, and every core
+register holds its reset value from the cycle after it. The reset ends at the
+second rising edge after ``rst_ni`` rises, or the third in the same way. ``clk_i`` must run and ``rst_ni`` must stay low for at least four
+rising edges of ``clk_i`` after it falls, so that the reset takes effect and
+the tester gate is off one core cycle before the pin rises. A shorter low
+pulse of ``rst_ni`` may reset the core for fewer cycles or not at all.
+
+Up to edge ``r`` the core goes on as without a reset: a run, a capture burst,
+a mode change and the APB and TAP accesses keep their edges, and the pulses
+that they give at edges up to ``r`` are given whole. After edge ``r`` the
+sequencer and any capture burst are stopped, so no scan pulse comes after
+``r``, ``scan_en_o`` and ``quiesce_req_o`` are low from edge ``r+1``, every
+register is at its reset value (``MODE`` functional) and both gate enables
+are off. The core gate takes its enable only while ``clk_i`` is low, so no
+pulse is cut short. The tester gate's enable also turns off just after edge
+``r``, which is not synchronized to ``test_clk_i``, so in a tester mode the
+tester raises no edge of ``test_clk_i`` while ``rst_ni`` is low (section 7). A
+slice that was taken stays taken: ``test_mode_o`` stays high and
+``scan_clk_o`` stays low until ``slice_rst_ni`` is asserted. The slice is
+taken at ``e0+1`` (``w+1``) if the core reset takes effect at that edge or
+later, and a slice that was not taken keeps its functional clock when the
+core reset takes effect at ``e0`` (``w``) or earlier, that is when ``rst_ni``
+falls before edge ``e0-1`` (``w-1``). With ``boot_en_i`` high at the release,
+the boot run starts (section 5.4). From the cycle after ``r`` until the reset
+ends ``pready_o`` is low, so no APB transfer completes. A TAP register access
+follows the rules of ``bgw_top`` for a core reset: one pending during the
+reset completes with the error status 64 core cycles after it ends and is not
+performed. An access that the core performed at edge ``r`` or before, but
+whose result had not yet reached the TAP, completes in the same way and has
+taken effect. A tester mode write performed at ``w`` with the reset taking
+effect at edge ``w+1`` or later therefore leaves the slice taken, while
+``MODE`` returns to functional with the reset.
 
 A slice reset alone returns the clock controller to functional clocking with
 the core gate enabled at once, lowers ``test_mode_o``, and moves the
@@ -569,6 +593,11 @@ are the following.
 - A mode change into, out of or between the tester modes is made with
   ``test_clk_i`` low and ``tester_se_i`` low, from 10 core cycles before the
   TAP's write is performed until the TAP reports the access done.
+- In a tester mode ``test_clk_i`` has no rising edge while ``rst_ni`` is low,
+  because the core reset turns the tester gate off at an edge of ``clk_i``
+  (section 3.2). A high phase in progress when ``rst_ni`` falls may end as
+  usual. ``rst_ni`` is low for at least four rising edges of ``clk_i``, so the
+  gate is off a core cycle before the pin rises.
 
 In bypass mode the tester shifts the concatenated chains of each channel
 directly, and capture works as in compressed mode.
