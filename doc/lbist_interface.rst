@@ -535,8 +535,11 @@ rises after edge ``w+1``, the multiplexer moves to the tester clock at edge
 ``w+3``, and the tester gate passes ``test_clk_i`` from edge ``w+4``. Leaving a
 tester mode turns the tester gate off after edge ``w+1``, ends a capture burst
 in progress with no pulse after edge ``w+1``, and moves the multiplexer to the
-core clock at edge ``w+3``, and the slice stays held. A change between the
-two tester modes keeps the tester clock. Every mode change into
+core clock at edge ``w+3``, and the slice stays held. The edges of an entry
+hold however soon it follows an exit: with the exit performed at ``w-1``, the
+multiplexer moves to the core clock at ``w+2``, back to the tester clock at
+``w+3``, and the tester gate passes ``test_clk_i`` from ``w+4``. A change
+between the two tester modes keeps the tester clock. Every mode change into
 or out of a tester mode must be made with ``test_clk_i`` low, which the
 tester protocol ensures (section 7).
 

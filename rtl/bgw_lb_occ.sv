@@ -222,15 +222,15 @@ module bgw_lb_occ
         end
 
         OccRelease: begin
+          // A tester mode seen in the hand-over is entered at that edge, so
+          // an entry one edge after an exit keeps the edges of both
           sel_core_d = count_q == CoreStrobe;
-          if (count_q == '0) begin
-            if (tester_mode) begin
-              enter   = 1'b1;
-              state_d = OccEnter;
-              count_d = EnterWait;
-            end else begin
-              state_d = OccIdle;
-            end
+          if (tester_mode) begin
+            enter   = 1'b1;
+            state_d = OccEnter;
+            count_d = EnterWait;
+          end else if (count_q == '0) begin
+            state_d = OccIdle;
           end
         end
 
