@@ -8,7 +8,9 @@ from lbist_env import TCK_PERIOD_PS, RunConfig, lbist_test
 from model import lbist_model as lm
 from model.lbist_model import REG, T0
 from test_lbist_ctl import RESET_VALUE, TimedApb, by_edge, check_reset_values, configure, level, read_all
-from test_lbist_ctl_reset import begin_run, core_reset_at, every_phase, run_after, run_config
+from test_lbist_ctl_reset import (
+    CORE_RESET_EDGES, begin_run, core_reset_at, every_phase, run_after, run_config,
+)
 
 QUIESCE_DELAY = 8
 
@@ -46,8 +48,9 @@ async def at_cycle_ending(env, edge):
 # -----------------------------------------------------------------------------
 @lbist_test()
 async def core_reset_before_init(env):
-    """Core reset in the cycle of the init pulse, in its high and its low phase: the slice stays
-    held with no pulse after the reset, registers at reset values, an access at once."""
+    """Core reset falling in the cycle of the init pulse, in its high and its low phase: the
+    reset takes effect two edges later, so the init pulse is given, then the slice stays held
+    with no pulse, registers at reset values, an access at once."""
     dut = env.dut
     bus = TimedApb(env)
     config = run_config(env, 0xC1E7)
@@ -67,13 +70,17 @@ async def core_reset_before_init(env):
         records = await env.edge_log_stop()
         edges = by_edge(records)
         assert edges[edge].pulse == 0, f"{label}: scan pulse at edge {edge} of the hand-over"
+        assert (edges[edge + 1].pulse, edges[edge + 1].scan_en) == (1, 1), (
+            f"{label}: no init pulse at edge {edge + 1} before the reset takes effect")
         for record in records:
             if record.edge <= edge:
                 continue
+            assert record.test_mode == 1, f"{label}: test_mode_o low at edge {record.edge}"
+            if record.edge <= edge + CORE_RESET_EDGES:
+                continue
             assert record.scan_en == 0 and record.quiesce_req == 0, (
                 f"{label}: scan_en_o or quiesce_req_o high at edge {record.edge}")
-            assert record.test_mode == 1, f"{label}: test_mode_o low at edge {record.edge}"
-            if record.edge > edge + 1:
+            if record.edge > edge + CORE_RESET_EDGES + 1:
                 assert record.pulse == 0, f"{label}: scan pulse at edge {record.edge}"
         values = await read_all(env)
         check_reset_values(values, status=lm.STATUS_TEST_MODE, what=f"{label}: ")

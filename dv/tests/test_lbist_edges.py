@@ -109,8 +109,6 @@ def run_points(config):
     capture = T0 + step + config.settle + 1
     return [
         ("quiesce wait", None),
-        ("e0-2", -2),
-        ("e0-1", -1),
         ("e0", 0),
         ("e0+1", 1),
         ("e0+2", 2),
@@ -121,8 +119,12 @@ def run_points(config):
     ]
 
 
-def run_cases(config):
-    return [(name, point, offset) for name, point in run_points(config) for offset in OFFSETS]
+def run_cases(config, core=False):
+    """Cases of every point; a core reset also at e0-2 and e0-1, whose effect is two edges late."""
+    points = run_points(config)
+    if core:
+        points = points[:1] + [("e0-2", -2), ("e0-1", -1)] + points[1:]
+    return [(name, point, offset) for name, point in points for offset in OFFSETS]
 
 
 def point_edge(start, e0, point):
@@ -202,7 +204,8 @@ async def core_reset_run_cases(env, window, cases=None):
             await run_after(env, 0xC500 + count[0], f"run after {label}")
 
     if cases is None:
-        cases = [case for case in run_cases(config) if before_take(case[1], case[2]) == window]
+        cases = [case for case in run_cases(config, core=True)
+                 if before_take(case[1], case[2]) == window]
     await every_case(env, cases, body)
     await run_after(env, 0xC5FF, "run after every core reset")
 
