@@ -98,7 +98,9 @@ uses `sw/bgw_regs.h`.
   tester clock, and a clock multiplexer whose select changes only while both
   gated clocks are low. The slice-side state is reset only by the slice's own
   reset, so a core reset never releases a slice that holds test data, and the
-  core reads it only through a synchronizer.
+  core reads it only through a synchronizer. The core reset asserts and
+  releases at `clk_i` edges, so no strobe into the slice-side state, gate
+  enable or multiplexer select changes between two edges of `clk_i`.
 - 64-bit internal-form LFSR (x^64 + x^61 + x^34 + x^9 + 1) with eight channel
   injectors, and a phase shifter that XORs five LFSR bits for each chain from
   a generated table in which no chain repeats another and none is the sum of
@@ -181,10 +183,8 @@ logic test subsystem, proved equal to its earlier revision. The logic test
 subsystem is new in this revision. Every feature of both lists above is in the
 RTL and tested at its top level. The measured results follow, each with the
 make target that measured it, and the known issues close the page. No test
-shows a data corruption or a hang. One known issue found by reading, a core
-reset next to a clock edge in the logic test clock controller, could cut a
-clock pulse. The checks that were not run, or ran only in part, are stated in
-the known issues.
+shows a data corruption or a hang. The checks that were not run, or ran only
+in part, are stated in the known issues.
 
 ## Measured results
 
@@ -295,7 +295,7 @@ from the reference model `dv/model/lbist_model.py` and the GF(2) encoder
 
 | Figure | Target | Result |
 |---|---|---|
-| Tests of the subsystem | `make test` (suites of `dv/suites_lbist_*.mk`) | 181 passed, 0 failed, 43 suites, in the full CI run of this revision |
+| Tests of the subsystem | `make test` (suites of `dv/suites_lbist_*.mk`) | 185 passed, 0 failed, 46 suites, each suite run on its own two at a time after the core reset and tester-entry changes (not a full CI run; the last full CI run, before them, gave 181 of 181 in 43 suites) |
 | Run length against `4 + P(SD + 2G + K) + SD + 2`, quiesce latencies 3 and 200, dividers 1 and 4, two shift lengths | `make test-lbist_run_quiesce` | `CYCLES` exact in every case |
 | Dividers 1, 2, 4 and 8, `K` of 1 to 4, `G` of 2 and 15 | `make test-lbist_run_good` | signature, `PASS`, `PATTERNS_DONE` and `CYCLES` equal to the model |
 | Pulse and scan-enable schedule, edge by edge | `make test-lbist_run_edges` | equal to the specification's run sequence |
@@ -305,6 +305,9 @@ from the reference model `dv/model/lbist_model.py` and the GF(2) encoder
 | Encoding rate at 80% of the injected variables, 256 chains of the pattern's length | `make encode-rate` | 499 of 500 (99.8%) at 32, 50 of 50 at 1,024 (target 99%) |
 | Encoded patterns on the RTL, unload at `tester_so_o`, bypass with a broken chain | `make test-lbist_tester_modes`, `test-lbist_tester_faults` | chain contents equal to the care bits, channels equal to the model, break located |
 | Clock monitor on `scan_clk_o` | every test of `tb_lbist` | no pulse or gap shorter than half a period of its source |
+| Edge monitor of the clock controller | every test of `tb_lbist` | no change of a gate enable, the multiplexer select, the slice-side state or a strobe into it between two `clk_i` edges (a slice reset excepted), none of the tester gate's enable within 1 ns before a `test_clk_i` rise, and no `test_clk_i` rise while `rst_ni` is low in a tester mode |
+| Core resets at random sub-cycle offsets in every phase of a run, a tester shift and a capture burst | `make test-lbist_core_reset_run`, `test-lbist_core_reset_tester` | 34 run cases, 10 shift cases and 12 burst cases pass at seed 1 with no monitor error; on the RTL before the edge-synchronized core reset the run cases give 13 edge-monitor errors (the core gate's enable and the slice-side strobes changing at the fall of `rst_ni`) |
+| Tester mode entered one to four edges after an exit | `make test-lbist_mode_entry` | select and tester gate at the edges of section 6.5 for each gap; the clock controller before the hand-over change fails at a gap of one |
 | Mutants (deliberate test bugs) | `make mutants-lbist` | 33 killed, 3 proved equivalent with eqy (`make prove-lbist-mutants`), 0 waived, 36 rows |
 | Formal proofs, sequencer | `make formal-lbist` | 15 properties proved by k-induction (depth 4) at S up to 3, P up to 3, every D, K and G, Q up to 15 |
 | Formal proofs, clock controller | `make formal-lbist` | 15 properties proved (abc pdr) |
@@ -341,9 +344,9 @@ Each open point is listed with its reason.
 | Logic test: area of the slice-reset mode mask | Showing a tester mode as functional to the scan units from the edge at which the core sees a slice reset added 1,356 synthesized cells (+154 um2, `make synth-lbist`) and 1,564 routed cells (`make pnr-lbist`), about 21%, and the mode register to the LFSR became the worst scan-clock path (+425.6 ps). A trial that masked only the register read came back to 6,464 cells, with the scan units then seeing the tester mode one edge longer while the slice is held in reset. The mask was kept because the specification's window of a slice reset is stated for the mode as a whole. |
 | Logic test: clock gate in the equivalence proof | The routed netlist of `bgw_lbist_top` is proved equal to an RTL that reads the gating-cell binding in place of the clock-gate wrapper, because the checker found no partner for the wrapper's latch. The latch model is therefore not compared with the cell, and with three clocks the check leaves glitches and clock crossings unchecked. |
 | Logic test: encoding bound | The 99% encoding figure holds for care bits placed at random over chains of the pattern's length from a length of 24 on (LR-6, LR-7). With unequal chain lengths or shorter patterns the tester's pattern generation must keep to the bound that the specification states, section 7. `make encode-rate` measures lengths of 32 and 1,024 only. |
-| Logic test: core reset next to a clock edge | The strobes into the clock controller's slice-side registers (the take, the tester-mode entry, the select strobes, the burst start) and the core gate's enables (the sequencer's pulse, the burst pulse) come from registers that the core reset clears asynchronously, and they are used in the same cycle. A `rst_ni` fall inside the setup window of a `clk_i` edge can therefore leave the functional owner, `test_mode_o`, the multiplexer select or a gate latch metastable, so that the owner or select is wrong until `slice_rst_ni` or the scan clock gets a runt pulse. The tester gate's enable has the same hazard against `test_clk_i` if the tester keeps that clock running through a core reset. A register on these strobes inside the clock controller would move every edge of the specification's run and hand-over sequences by one cycle, and a core reset asserted synchronously for them would change the reset rules of the specification, section 3.2, so neither was done. Found by reading; zero-delay simulation cannot reach it (`make test-lbist_edges_core` places the reset 1 ps from an edge and sees a clean outcome). The other crossing found by reading, `test_mode_o` into the sequencer's start decision, now passes a two-flop synchronizer. |
+| Logic test: tester clock in a core reset | The core reset turns the tester gate's enable off at an edge of `clk_i`, which is not synchronized to `test_clk_i`, so the tester protocol (specification, section 7) keeps `test_clk_i` without a rising edge while `rst_ni` is low in a tester mode, and `rst_ni` low for at least four `clk_i` edges. The edge monitor of `tb_lbist` checks the rule and the tester driver keeps it. A tester that raises `test_clk_i` in a core reset can cut a pulse. The other choice, an enable synchronized into the tester clock, would take tester clock edges before the first shift of every mode entry and hand-back. |
+| Logic test: core reset needs the clock | The core reset of `bgw_lbist_top` passes both edges of `rst_ni` through two flops of `clk_i` (`bgw_rst_sync_edge`), so it takes effect only once `clk_i` has run two edges with `rst_ni` low, and every reset action comes two edges after the pin (specification, section 3.2). Before that the core state is whatever it powered up in; the slice reset alone keeps the slice on its functional clock. The harness `tb_lbist` therefore holds the core reset in effect at power-on for three edges. `make gate-lbist-reset` (control outputs known in reset from X), `make synth-lbist`, `make pnr-lbist`, the gate-level runs, `make coverage-lbist` and `make mutants-lbist` were not run again after this change and the clock controller's hand-over change, so their rows above are of the RTL before them. |
 | Logic test: elaboration warnings | The elaboration check warns (SV-258) that the registers that drive the clock-gate enables and the multiplexer select clock blocks that read registers of the same edge. The gate's latch holds its enable through the high phase, and the LBIST suites check the schedule edge by edge; the hold of these paths depends on the clock tree. |
-| Logic test: tester mode entered one edge after an exit | An APB exit from a tester mode followed at the next edge by a TAP write of compressed mode moves the multiplexer to the tester clock and opens the tester gate one edge later than the specification, section 6.5, gives. It was seen by probing inside the clock controller on a copy; with `test_clk_i` low, as the tester protocol requires around a mode change, no pin shows it, and no test covers it. |
 | Logic test: the core's view of a take | The synchronizer that gives the core `test_mode_o` also delays its rise by two edges. No run can see it, because the earliest `START` after a take is taken at `e0+4` (an `ABORT` performed at `e0`), but this is argued and not asserted. |
 | Logic test: specification gaps | A reading of the specification found cases that it does not decide: the edge at which `DONE` is set for a `START` taken while the slice is in reset, the outcome of an `ABORT` whose `DONE` edge meets the slice reset's first edge, edges for the tester rules on `CLOCKING` and on a scan-enable fall during a burst, a change between the two tester modes during a capture burst, a TAP reset during a tester mode write, an APB exit while the tester clock runs, and the MISR after a run that a slice reset ends. A TAP reset that falls after the TCK edge that issues an access and before the core performs it, four core edges later, drops the access or lets it be performed depending on its timing, and Capture-DR afterwards shows done with no error either way (`make test-lbist_edges_tck_tap`, which accepts both); neither this specification nor that of `bgw_top` says when an issued access counts as handed to the core. Section 8's table also lacks rows for a `START` in the slice-reset window, the TAP error status after a core reset, the `PSLVERR` cases of section 6.3 and a scan-enable fall during a burst. |
 | Logic test: coverage runs | The coverage models start from zero, not from a random state. |
