@@ -184,9 +184,11 @@ slice that was taken stays taken: ``test_mode_o`` stays high and
 taken at ``e0+1`` (``w+1``) if the core reset takes effect at that edge or
 later, and a slice that was not taken keeps its functional clock when the
 core reset takes effect at ``e0`` (``w``) or earlier, that is when ``rst_ni``
-falls before edge ``e0-1`` (``w-1``). With ``boot_en_i`` high at the release,
+falls before edge ``e0-1`` (``w-1``) by more than the setup time. With ``boot_en_i`` high at the release,
 the boot run starts (section 5.4). From the cycle after ``r`` until the reset
-ends ``pready_o`` is low, so no APB transfer completes. A TAP register access
+ends ``pready_o`` is low, so no APB transfer completes. An APB master reset by
+the same pin may drop a transfer when ``rst_ni`` falls; what that transfer
+wrote up to edge ``r`` returns to its reset value with the reset. A TAP register access
 follows the rules of ``bgw_top`` for a core reset: one pending during the
 reset completes with the error status 64 core cycles after it ends and is not
 performed. An access that the core performed at edge ``r`` or before, but
