@@ -91,12 +91,15 @@ module tb_lbist #(
 
   // Power-on: the core reset takes effect only at clk_i edges, so from the
   // random start state it is held in effect until the clock has run three
-  // edges with rst_ni low, as after the specification's four edges
+  // edges with rst_ni low, as after the specification's four edges. The
+  // coverage models start from zero, which is already in reset.
+`ifndef VERILATOR
   initial begin
     force u_top.rst_core_n = 1'b0;
     repeat (3) @(posedge clk_i);
     #0.1 release u_top.rst_core_n;
   end
+`endif
 
   // ---------------------------------------------------------------------------
   // Subsystem
