@@ -345,7 +345,7 @@ Each open point is listed with its reason.
 | Logic test: clock gate in the equivalence proof | The routed netlist of `bgw_lbist_top` is proved equal to an RTL that reads the gating-cell binding in place of the clock-gate wrapper, because the checker found no partner for the wrapper's latch. The latch model is therefore not compared with the cell, and with three clocks the check leaves glitches and clock crossings unchecked. |
 | Logic test: encoding bound | The 99% encoding figure holds for care bits placed at random over chains of the pattern's length from a length of 24 on (LR-6, LR-7). With unequal chain lengths or shorter patterns the tester's pattern generation must keep to the bound that the specification states, section 7. `make encode-rate` measures lengths of 32 and 1,024 only. |
 | Logic test: tester clock in a core reset | The core reset turns the tester gate's enable off at an edge of `clk_i`, which is not synchronized to `test_clk_i`, so the tester protocol (specification, section 7) keeps `test_clk_i` without a rising edge while `rst_ni` is low in a tester mode, and `rst_ni` low for at least four `clk_i` edges. The edge monitor of `tb_lbist` checks the rule and the tester driver keeps it. A tester that raises `test_clk_i` in a core reset can cut a pulse. The other choice, an enable synchronized into the tester clock, would take tester clock edges before the first shift of every mode entry and hand-back. |
-| Logic test: core reset needs the clock | The core reset of `bgw_lbist_top` passes both edges of `rst_ni` through two flops of `clk_i` (`bgw_rst_sync_edge`), so it takes effect only once `clk_i` has run two edges with `rst_ni` low, and every reset action comes two edges after the pin (specification, section 3.2). Before that the core state is whatever it powered up in; the slice reset alone keeps the slice on its functional clock. The harness `tb_lbist` therefore holds the core reset in effect at power-on for three edges. `make gate-lbist-reset` (control outputs known in reset from X), `make synth-lbist`, `make pnr-lbist`, the gate-level runs, `make coverage-lbist` and `make mutants-lbist` were not run again after this change and the clock controller's hand-over change, so their rows above are of the RTL before them. |
+| Logic test: core reset needs the clock | The core reset of `bgw_lbist_top` passes both edges of `rst_ni` through two flops of `clk_i` (`bgw_rst_sync_edge`), so it takes effect only once `clk_i` has run two edges with `rst_ni` low, and every reset action comes two edges after the pin (specification, section 3.2). Before that the core state is whatever it powered up in; the slice reset alone keeps the slice on its functional clock. The harness `tb_lbist` therefore holds the core reset in effect at power-on for three edges. `make gate-lbist-reset` (control outputs known in reset from X), `make synth-lbist`, `make pnr-lbist`, the gate-level runs and `make coverage-lbist` were not run again after this change and the clock controller's hand-over change, so their rows above are of the RTL before them; of the coverage suites only `lbist_core_reset_run`, `lbist_core_reset_tester` and `lbist_mode_entry` were run, to check that the coverage model builds with the new harness. Of `make mutants-lbist` the clock controller's rows and M26 were run again (7 killed, M19 waived with `make prove-lbist-M19` passing again); no row's line moved. |
 | Logic test: elaboration warnings | The elaboration check warns (SV-258) that the registers that drive the clock-gate enables and the multiplexer select clock blocks that read registers of the same edge. The gate's latch holds its enable through the high phase, and the LBIST suites check the schedule edge by edge; the hold of these paths depends on the clock tree. |
 | Logic test: the core's view of a take | The synchronizer that gives the core `test_mode_o` also delays its rise by two edges. No run can see it, because the earliest `START` after a take is taken at `e0+4` (an `ABORT` performed at `e0`), but this is argued and not asserted. |
 | Logic test: specification gaps | A reading of the specification found cases that it does not decide: the edge at which `DONE` is set for a `START` taken while the slice is in reset, the outcome of an `ABORT` whose `DONE` edge meets the slice reset's first edge, edges for the tester rules on `CLOCKING` and on a scan-enable fall during a burst, a change between the two tester modes during a capture burst, a TAP reset during a tester mode write, an APB exit while the tester clock runs, and the MISR after a run that a slice reset ends. A TAP reset that falls after the TCK edge that issues an access and before the core performs it, four core edges later, drops the access or lets it be performed depending on its timing, and Capture-DR afterwards shows done with no error either way (`make test-lbist_edges_tck_tap`, which accepts both); neither this specification nor that of `bgw_top` says when an issued access counts as handed to the core. Section 8's table also lacks rows for a `START` in the slice-reset window, the TAP error status after a core reset, the `PSLVERR` cases of section 6.3 and a scan-enable fall during a burst. |
