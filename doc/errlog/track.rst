@@ -303,6 +303,8 @@ Test                               Stimulus
                                    repeated lines
 ``leak_ticks_with_reports``        Short leak periods on a few hot lines, with
                                    restarts
+``untracked_count_saturates``      ``UNTRACKED`` preset two below its maximum,
+                                   then four untracked reports
 ``random_hot_lines``               Random mix on 8 lines
 ``random_wide_pool``               Random mix on 60 lines
 ``random_untracked``               Random mix on 208 lines, candidates rarely

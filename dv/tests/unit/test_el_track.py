@@ -729,3 +729,28 @@ async def random_power_on_resets(dut):
     await bench.drain(10)
     dut._log.info("stats %s", dict(bench.stats))
     assert bench.stats["por"] == 4
+
+
+@cocotb.test()
+async def untracked_count_saturates(dut):
+    """UNTRACKED stops at its maximum. The count register is preset two below
+    it, because 2^32 reports cannot be simulated."""
+    bench = Bench(dut, 16, quiet())
+    bench.threshold = 1
+    await bench.start()
+    for w in range(16):
+        push_data(bench, ce(140, w))
+        push_tag(bench, ce(141, w))
+    await bench.run(ENTRIES + 6)
+
+    def preset(b, inputs):
+        dut.u_track.untracked_count_q.value = 2**32 - 3
+        b.model.untracked_count = 2**32 - 3
+
+    await bench.step(preset)
+    for w in range(4):
+        push_data(bench, ce(142, w))
+    await bench.run(10)
+    assert bench.stats["untracked"] == 4
+    assert bench.model.untracked_count == 2**32 - 1
+    assert int(dut.untracked_count_o.value) == 2**32 - 1
