@@ -276,7 +276,6 @@ class ErrlogModel:
         self.counter_w = counter_w
         self.counter_max = (1 << counter_w) - 1
         self.edge = 0
-        self.known = False
         self.in_por = True
         self.por_sync = 0
         self.warm_sync = [1, 1]
@@ -503,26 +502,24 @@ class ErrlogModel:
     # -------------------------------------------------------------------------
     def step(self, pins):
         """Take the pins of the present cycle and move to the next cycle."""
-        self.edge += 1
+        edge = self.edge + 1
         if not pins.por_ni:
             self._power_on()
             self.in_por = True
             self.por_sync = 0
-            self.known = True
-            return
-        if self.in_por:
+        elif self.in_por:
             released = self.por_sync
             self.por_sync = 1
             if released:
                 self.in_por = False
-            return
-        warm_now = self.warm_sync[1] == 0
-        warm_next = self.warm_sync[0] == 0
-        self.warm_sync = [pins.rst_ni, self.warm_sync[0]]
-        self._edge(pins, warm_now, warm_next)
+        else:
+            warm_now = self.warm_sync[1] == 0
+            warm_next = self.warm_sync[0] == 0
+            self.warm_sync = [pins.rst_ni, self.warm_sync[0]]
+            self._edge(pins, edge, warm_now, warm_next)
+        self.edge = edge
 
-    def _edge(self, pins, warm_now, warm_next):
-        e = self.edge
+    def _edge(self, pins, e, warm_now, warm_next):
         hold = warm_now or warm_next
         enter = warm_next and not warm_now
         causes = 0
