@@ -22,11 +22,12 @@ async def conservation_full_rate(env):
     await env.write("TIMEOUT", 200)
     start = env.cycle
     for part in range(4):
-        await env.cycles(CONSERVATION_CYCLES // 4 - 20)
+        await env.cycles(CONSERVATION_CYCLES // 4 + 50)
         if part < 3:
             await env.warm_reset(low=3)
             await env.write("TIMEOUT", 200)
     cycles = env.cycle - start
+    assert cycles >= CONSERVATION_CYCLES
     await env.quiesce()
     for port, name in ((0, "data"), (1, "tag")):
         seen, kept, saturated = await env.conservation(port)

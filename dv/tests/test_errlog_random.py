@@ -11,7 +11,7 @@ from errlog_env import ErrlogEnv, errlog_test
 from model.errlog_model import IRQ_ALL, MAPPED, OP_INSERT, OP_INSERT_EVICT, OP_REMOVE, REG
 
 WALK_CYCLES = int(cocotb.plusargs.get("walk_cycles", 5000))
-WALK_SEEDS = [int(s) for s in str(cocotb.plusargs.get("walk_seeds", "11,12")).split(",")]
+WALK_SEEDS = [int(s) for s in str(cocotb.plusargs.get("walk_seeds", "11_12")).split("_")]
 READABLE = sorted(a for a in MAPPED if a not in (REG["LOG_POP"], REG["FIRST_CLEAR"]))
 
 
