@@ -278,7 +278,6 @@ class ErrlogModel:
         self.edge = 0
         self.in_por = True
         self.por_sync = 0
-        self.warm_sync = [1, 1]
         self.accesses = []
         self.lost_reports = [0, 0]
         self._power_on()
@@ -312,7 +311,7 @@ class ErrlogModel:
         self.irq_free = 0
         self.lookup_q = 0
         self.lookup_mask = 0
-        self.warm_sync = [1, 1]
+        self.warm_sync = [0, 0]
         self._warm_clear()
 
     def _warm_clear(self):
@@ -474,7 +473,7 @@ class ErrlogModel:
         if addr == REG["TRACK_DATA"]:
             entry = self.track[self.track_index]
             value = (entry.state << 28) | (entry.set << 16) | (entry.way << 12) | entry.count
-            return value, WORD if entry.state != FREE else 0x3000_0000
+            return value, WORD
         return 0, WORD
 
     def table_word(self, index):
@@ -912,7 +911,10 @@ class ErrlogModel:
                 index = 0
         if stage["kind"] == "cand":
             entry = self.track[stage["entry"]]
-            entry.state = FREE if result == RES_OK else PARKED
+            if result == RES_OK:
+                entry.state, entry.count = FREE, 0
+            else:
+                entry.state = PARKED
             self.cand_in_stage = None
         else:
             if hold:
@@ -1021,6 +1023,7 @@ class _Bench:
         self.pins.por_ni = 1
         self.step(2)
         self.release = self.model.edge
+        self.step(2)
 
     def step(self, count=1, **once):
         for _ in range(count):
@@ -1063,7 +1066,8 @@ def self_check():
     # Report to tracker update and to request, threshold 1
     bench = _Bench()
     model = bench.model
-    _expect(model.time == 0 and model.edge == bench.release, "time base at release")
+    _expect(model.time == 2 and model.edge == bench.release + 2 and not model.warm_active,
+            "time base and ports two edges after the release")
     bench.write("THRESHOLD", 1)
     bench.step(4)
     start = model.edge

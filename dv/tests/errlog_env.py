@@ -230,16 +230,20 @@ class ErrlogEnv:
         await self.cycles(4)
 
     async def power_on_reset(self, low=3):
-        """``por_ni`` low from the next cycle for ``low`` cycles; returns in the first cycle out of reset."""
+        """``por_ni`` low from the coming cycle for ``low`` cycles.
+
+        Returns in the first cycle in which the ports take a report or a
+        transfer, two edges after the sticky state leaves reset at edge R.
+        """
         self.por_ni = 0
         await self.cycles(low)
         self.por_ni = 1
         self.release_cycle = self.cycle + 2
-        await self.until_cycle(self.release_cycle)
-        return self.release_cycle
+        await self.until_cycle(self.release_cycle + 2)
+        return self.release_cycle + 2
 
     async def warm_reset(self, low=3, clear_of_leak=True):
-        """``rst_ni`` low from the next cycle for ``low`` cycles; returns in cycle W1.
+        """``rst_ni`` low from the coming cycle for ``low`` cycles; returns in cycle W1.
 
         The first edge of the reset is kept off a leak tick, because the
         specification leaves a tick at that edge open.

@@ -41,7 +41,7 @@ async def power_on_reset_in_traffic(env):
     for low in (3, 1):
         await env.cycles(400)
         assert env.model.table_lines()
-        release = env.cycle + low + 2
+        release = env.cycle + low + 4
         read = first_cycle(env, release, "DATA_CORRECTABLE_LO")
         assert await env.power_on_reset(low=low) == release
         await read.done.wait()
@@ -95,15 +95,16 @@ async def access_during_reset(env):
 
 @errlog_test()
 async def first_cycle_after_power_on(env):
-    """A report alone, then a read alone, in the first cycle after a power-on reset."""
-    release = env.cycle + 3 + 2
-    env.report_at(1, Report(1, 1500, 5, 134, 2000, 0), release)
+    """Reports in the last cycle of a power-on reset and the first after it, then a read alone."""
+    release = env.cycle + 3 + 4
+    env.report_at(1, Report(1, 1500, 5, 134, 2000, 0), release - 1)
+    env.report_at(1, Report(1, 1501, 6, 135, 2001, 0), release)
     await env.power_on_reset(low=3)
     await env.cycles(10)
     assert (await env.read_wide("TAG_UNCORRECTABLE_LO"))[0] == 1
-    assert (await env.read("FIRST_UE0") >> 16) & 0x7FF == 1500
+    assert (await env.read("FIRST_UE0") >> 16) & 0x7FF == 1501
 
-    release = env.cycle + 3 + 2
+    release = env.cycle + 3 + 4
     read = env.post(0, "ID", at=release)
     await env.power_on_reset(low=3)
     await read.done.wait()
