@@ -322,3 +322,34 @@ async def enable_write_at_report(env):
     await env.write("CTRL", 0x27)
     await settled(env)
     await env.audit()
+
+
+@errlog_test()
+async def timeout_at_result_edge(env):
+    """A withdrawal at an insert's result edge: the TIMEOUT event follows one cycle later."""
+    env.acker.configure(weights={"never": 1.0})
+    await env.write("TIMEOUT", 20)
+    await command(env, (80, 1), OP_INSERT_EVICT)
+    rise = await request_for(env, 0)
+    await env.transfer(1, "CMD", (81 << 16) | (2 << 12) | OP_INSERT, at=rise + 14)
+    await settled(env)
+    events = await env.drain_log()
+    assert kinds(events) == [EV_RETIRE, EV_RETIRE, EV_TIMEOUT]
+    assert events[2][3] == events[1][3] + 1
+    await env.audit()
+
+
+@errlog_test()
+async def remove_oldest_owed_at_rise(env):
+    """A remove of the oldest owed entry at the edge the next request rises: the request is for the one after."""
+    env.acker.configure(weights={"never": 1.0})
+    for k in range(3):
+        await command(env, (90 + k, k), OP_INSERT_EVICT)
+    rise = await request_for(env, 0)
+    env.ack_at(0, rise + 10)
+    await env.transfer(1, "CMD", (91 << 16) | (1 << 12) | OP_REMOVE, at=rise + 6)
+    await request_for(env, 2, limit=30)
+    assert env.cycle == rise + 12
+    env.ack_at(2, env.cycle + 3)
+    await settled(env)
+    await env.audit()
