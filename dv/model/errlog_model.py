@@ -538,6 +538,7 @@ class ErrlogModel:
         unpark = wr.get("unpark", False)
 
         owed_before = list(self.owed)
+        ctrl = self.ctrl
         cand_offered = self.pending_fifo[0] if self.pending_fifo and self.cand_in_stage is None else None
         offer_edge = self.cand_offer_edge
         cmd_valid, cmd_arrival = self.cmd_valid, self.cmd_arrival
@@ -783,7 +784,7 @@ class ErrlogModel:
             valid_pin = pins.data_valid if k == 0 else pins.tag_valid
             enable = CTRL_DATA_EN if k == 0 else CTRL_TAG_EN
             value = pins.data_report if k == 0 else pins.tag_report
-            port.in_reg = Report.unpack(value) if (valid_pin and self.ctrl & enable
+            port.in_reg = Report.unpack(value) if (valid_pin and ctrl & enable
                                                     and not hold) else None
         if taken == SRC_INJECT:
             self.inject_valid = 0
@@ -1174,6 +1175,20 @@ def self_check():
     bench.step(4)
     _expect(model.counter(0, "CORRECTABLE") == 1 and model.counter(0, "LOST") == 1,
             "report before the warm reset counted and lost")
+    # A report in the cycle before a CTRL write's performing edge sees the old enable
+    for ctrl, counted in ((0x26, 1), (0x27, 0)):
+        bench = _Bench()
+        model = bench.model
+        if not counted:
+            bench.write("CTRL", 0x26)
+        bench.pins.__dict__.update(psel=1, penable=0, pwrite=1, paddr=REG["CTRL"], pwdata=ctrl)
+        bench.step()
+        bench.pins.penable = 1
+        bench.report(0, Report(0, 4, 4))
+        bench.pins.psel = bench.pins.penable = 0
+        bench.step(4)
+        _expect(model.ctrl == ctrl and model.counter(0, "CORRECTABLE") == counted,
+                f"report before the CTRL write of {ctrl:#x}")
     print("errlog model self-checks passed")
 
 
