@@ -94,8 +94,23 @@ modes, while ``test_clk_i`` is low, so the paths are timed as one clock in
 LBIST mode and are false paths in the tester modes. The one exception is a
 slice reset, which holds the slice's registers in reset. ``mode_o`` then shows
 a tester mode as functional from the edge at which ``slice_in_reset_i`` rises,
-one edge before the mode register itself is cleared, so that a read and the
-scan units agree with the specification's window of a slice reset.
+one edge before ``MODE`` itself is cleared, so that a read and the scan units
+agree with the specification's window of a slice reset.
+
+``mode_o`` is a register of its own beside ``MODE``, loaded with the next
+value of ``MODE`` and carrying the mask already, so the scan units see no
+logic between a register and their mode. Its mask needs the value that
+``slice_in_reset_i`` takes at the next edge, which is the first stage of the
+clock controller's slice-reset synchronizer. The register file takes
+``slice_rst_ni`` and holds a copy of that stage (the slice's reset
+synchronizer and one flop, on the core clock and the core reset, as in the
+clock controller). The read of ``MODE`` masks ``MODE`` with
+``slice_in_reset_i`` itself, and an assertion checks that the two agree at
+every edge. A slice reset that falls inside the setup window of a core edge
+can be counted at that edge by one copy and at the next by the other, so the
+scan units may then take the mask one edge earlier or later than the core
+side. The specification counts edges from the fall, and such a fall has no
+single first edge after it.
 
 3 Clocking
 ==========

@@ -54,7 +54,8 @@ module bgw_lb_regs
     input  lb_seq_status_t                 seq_status_i,
     input  logic           [    MisrW-1:0] misr_i,
     input  logic                           slice_taken_i,
-    input  logic                           slice_in_reset_i
+    input  logic                           slice_in_reset_i,
+    input  logic                           slice_rst_ni
 );
 
   // ---------------------------------------------------------------------------
@@ -310,14 +311,42 @@ module bgw_lb_regs
   end
 
   // The register returns to functional one edge after the core sees the slice
-  // reset, so the mode seen by the units and by a read is masked from that edge
+  // reset, so a read masks it from the edge at which slice_in_reset_i rises
   lb_mode_e mode_view;
 
   assign mode_view = (slice_in_reset_i && is_tester_mode(mode_q)) ? LbModeFunc : mode_q;
 
+  // The scan units take the mode from a register of its own, which carries the
+  // mask from that same edge. It needs the value that slice_in_reset_i takes at
+  // the next edge, which is the first stage of the clock controller's slice
+  // reset synchronizer. That stage is copied here, on the same reset and clock.
+  logic     slice_rst_copy_n;
+  logic     slice_reset_next_q;
+  lb_mode_e unit_mode_q;
+
+  bgw_rst_sync u_rst_sync_slice (
+      .clk_i (clk_i),
+      .rst_ni(slice_rst_ni),
+      .rst_no(slice_rst_copy_n)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slice_reset_next_q <= 1'b0;
+      unit_mode_q        <= LbModeFunc;
+    end else begin
+      slice_reset_next_q <= !slice_rst_copy_n;
+      if ((slice_reset_next_q || slice_in_reset_i) && is_tester_mode(mode_d)) begin
+        unit_mode_q <= LbModeFunc;
+      end else begin
+        unit_mode_q <= mode_d;
+      end
+    end
+  end
+
   assign cfg_o  = cfg_q;
   assign mask_o = mask_q;
-  assign mode_o = mode_view;
+  assign mode_o = unit_mode_q;
 
   // ---------------------------------------------------------------------------
   // Run control
@@ -590,6 +619,7 @@ module bgw_lb_regs
   `BGW_ASSERT(a_no_tester_mode_slice_reset, slice_in_reset_i |=> !is_tester_mode(mode_q), clk_i,
               rst_ni)
   `BGW_ASSERT(a_no_tester_mode_seen, slice_in_reset_i |-> !is_tester_mode(mode_o), clk_i, rst_ni)
+  `BGW_ASSERT(a_unit_mode_view, mode_o == mode_view, clk_i, rst_ni)
   `BGW_ASSERT(a_boot_kept, lbist_done_o |=> lbist_done_o && $stable(lbist_pass_o), clk_i, rst_ni)
   `BGW_ASSERT(a_pass_fail_exclusive, !(pass_q && fail_q), clk_i, rst_ni)
 

@@ -147,7 +147,8 @@ module bgw_lbist_top
       .seq_status_i    (seq_status),
       .misr_i          (misr),
       .slice_taken_i   (slice_taken),
-      .slice_in_reset_i(slice_in_reset)
+      .slice_in_reset_i(slice_in_reset),
+      .slice_rst_ni    (slice_rst_ni)
   );
 
   // ---------------------------------------------------------------------------

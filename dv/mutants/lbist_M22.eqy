@@ -8,11 +8,11 @@
 # equal output by output with no assumption on the starting state.
 
 [gold]
-read_slang -I gold -D SYNTHESIS gold/bgw_pkg.sv gold/bgw_lb_pkg.sv gold/bgw_reg_port.sv gold/bgw_lb_regs.sv --top bgw_lb_regs
+read_slang -I gold -D SYNTHESIS gold/bgw_pkg.sv gold/bgw_lb_pkg.sv gold/bgw_rst_sync.sv gold/bgw_reg_port.sv gold/bgw_lb_regs.sv --top bgw_lb_regs
 prep -top bgw_lb_regs
 
 [gate]
-read_slang -I gate -D SYNTHESIS gate/bgw_pkg.sv gate/bgw_lb_pkg.sv gate/bgw_reg_port.sv gate/bgw_lb_regs.sv --top bgw_lb_regs
+read_slang -I gate -D SYNTHESIS gate/bgw_pkg.sv gate/bgw_lb_pkg.sv gate/bgw_rst_sync.sv gate/bgw_reg_port.sv gate/bgw_lb_regs.sv --top bgw_lb_regs
 prep -top bgw_lb_regs
 
 # The induction of the 256-bit mask register stalls the SAT solver, so sat

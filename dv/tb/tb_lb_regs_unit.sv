@@ -63,8 +63,29 @@ module tb_lb_regs_unit
     input logic [  CycleW-1:0] seq_cycles_i,
     input logic [   MisrW-1:0] misr_i,
     input logic                slice_taken_i,
-    input logic                slice_in_reset_i
+    input logic                slice_rst_ni
 );
+
+  // The slice reset reaches the register file as in bgw_lbist_top: raw, and
+  // through the clock controller's synchronizers
+  logic slice_rst_n;
+  logic slice_in_reset;
+
+  bgw_rst_sync u_rst_sync_slice (
+      .clk_i (clk_i),
+      .rst_ni(slice_rst_ni),
+      .rst_no(slice_rst_n)
+  );
+
+  bgw_sync #(
+      .Width   (1),
+      .ResetVal(1'b0)
+  ) u_sync_slice_reset (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (!slice_rst_n),
+      .q_o   (slice_in_reset)
+  );
 
   bgw_reg_req_t   tap_req;
   bgw_reg_rsp_t   tap_rsp;
@@ -144,7 +165,8 @@ module tb_lb_regs_unit
       .seq_status_i    (seq_status),
       .misr_i          (misr_i),
       .slice_taken_i   (slice_taken_i),
-      .slice_in_reset_i(slice_in_reset_i)
+      .slice_in_reset_i(slice_in_reset),
+      .slice_rst_ni    (slice_rst_ni)
   );
 
 endmodule

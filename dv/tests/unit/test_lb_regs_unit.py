@@ -139,7 +139,7 @@ class Env:
         d.tap_wdata_i.value = 0
         d.boot_en_i.value = boot
         d.slice_taken_i.value = 0
-        d.slice_in_reset_i.value = 0
+        d.slice_rst_ni.value = 1
         self.drive_seq(busy=0, done=0)
 
     def drive_seq(self, busy, done, passed=0, fail=0, aborted=0, err=0):
@@ -405,15 +405,16 @@ async def mode_sources(dut):
         env.check(await env.read(MODE) == value, f"TAP write of mode {value} not kept")
 
     # A slice reset returns a tester mode to functional and keeps LBIST
-    dut.slice_in_reset_i.value = 1
-    await env.idle(2)
+    dut.slice_rst_ni.value = 0
+    await env.idle(4)
     env.check(await env.read(MODE) == FUNC, "tester mode kept through a slice reset")
     await env.tap(MODE, 1, COMP)
     env.check(await env.read(MODE) == FUNC, "tester mode taken during a slice reset")
     await env.write(MODE, LBIST)
     await env.idle(2)
     env.check(await env.read(MODE) == LBIST, "slice reset changed LBIST")
-    dut.slice_in_reset_i.value = 0
+    dut.slice_rst_ni.value = 1
+    await env.idle(6)
     x = await env.tap(MODE, 1, BYPASS)
     env.check(x.err == 0 and await env.read(MODE) == BYPASS, "tester mode after the slice reset")
     env.finish()

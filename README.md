@@ -309,7 +309,7 @@ from the reference model `dv/model/lbist_model.py` and the GF(2) encoder
 | Formal proofs, sequencer | `make formal-lbist` | 15 properties proved by k-induction (depth 4) at S up to 3, P up to 3, every D, K and G, Q up to 15 |
 | Formal proofs, clock controller | `make formal-lbist` | 15 properties proved (abc pdr) |
 | Line and branch coverage under Verilator | `make coverage-lbist` | 100% of lines and branches in every file of the subsystem that has any, `bgw_reg_port.sv` included with its later-read conditions excluded because they are constant in this instance, 98 of 98 cover points |
-| Synthesis at 600 MHz, ASAP7 slow corner, ideal clocks | `make synth-lbist` | 7,835 cells, 1,190 registers, 1,049.7 um2; slack +69.7 ps on the core clock, +425.6 ps on the scan clock in LBIST mode (mode register to the LFSR), +7,226 ps on the tester clock, +1,310 ps on the tester scan clock, +3,904 ps on TCK |
+| Synthesis at 600 MHz, ASAP7 slow corner, ideal clocks | `make synth-lbist` | 6,503 cells, 1,194 registers, 897.8 um2; slack +32.9 ps on the core clock (sequencer pattern count), +452.4 ps on the scan clock in LBIST mode (LFSR to `chain_si_o`), +7,236 ps on the tester clock, +1,263 ps on the tester scan clock, +3,904 ps on TCK. Before the scan units took their mode from a register: 7,835 cells, 1,190 registers, 1,049.7 um2, +69.7, +425.6 (mode register to the LFSR), +7,226, +1,310 and +3,904 ps |
 | Synthesized netlist from X, every control output known in reset and in the 200 cycles after it | `make gate-lbist-reset` | pass |
 | LBIST tests on the synthesized netlist, zero delay | `make gate-lbist-run`, and with `GATE_LBIST_MODULE` and `GATE_LBIST_TESTS` for the other test modules | 2 of 2 by default; 62 of 62 tests of `tb_lbist` when run once each, from the run, register, reset, tester, bug-hunt and coverage modules; the boot test (other parameters) and the modules `test_lbist_edges`, `test_lbist_edges_tck` and `test_lbist_hunt2` were not run on the netlist |
 | Layout of the whole top at WC and BC, 1,667 ps core, 10 ns tester clock, 20 ns TCK | `make pnr-lbist` | 9,146 cells, 1,291.8 um2, setup +418.9 ps and hold +67.2 ps at WC, setup +541.3 ps and hold +20.1 ps at BC, no router DRC violation, no unrouted net, routed netlist proved equal to the RTL |
@@ -338,7 +338,7 @@ Each open point is listed with its reason.
 | Mutant waiver | M26 survives and is waived as equivalent, proved with eqy (`make prove-m26`). |
 | No boundary scan | The TAP has no boundary-scan register; EXTEST and SAMPLE select BYPASS. |
 | Logic test: synthesis estimate of the tester clock | `make synth-lbist` reports the tester clock missed by 304 ps by its layout estimate, on the port-to-port path from `chain_so_i` to `tester_so_o`. The estimate keeps one start time for each input port, and `chain_so_i` carries input delays of both scan clocks, so it pairs a core scan clock launch with the tester clock's strobe, which the asynchronous clock groups of `syn/bgw_lbist.sdc` exclude. No true form of the constraints changed the figure (`tools/README.rst` lists the variants tried). The synthesis timer gives +7,226 ps on the path and the layout +6,887.4 ps (`make pnr-lbist`). |
-| Logic test: area of the slice-reset mode mask | Showing a tester mode as functional to the scan units from the edge at which the core sees a slice reset added 1,356 synthesized cells (+154 um2, `make synth-lbist`) and 1,564 routed cells (`make pnr-lbist`), about 21%, and the mode register to the LFSR became the worst scan-clock path (+425.6 ps). A trial that masked only the register read came back to 6,464 cells, with the scan units then seeing the tester mode one edge longer while the slice is held in reset. The mask was kept because the specification's window of a slice reset is stated for the mode as a whole. |
+| Logic test: layout and gate level after the mode register | The scan units take their mode from a register of its own that carries the slice-reset mask (`doc/lbist_design.rst`, section 2.4), which brought `make synth-lbist` from 7,835 to 6,503 cells. The layout (`make pnr-lbist`) and the gate-level runs (`make gate-lbist-reset`, `make gate-lbist-run`) were not run again on this RTL; their rows above are those of the revision with the mask in front of the scan units. The mask needs the first stage of the clock controller's slice-reset synchronizer, which the register file copies, so a slice reset that falls inside the setup window of a core edge can reach the scan units one edge apart from the core side. |
 | Logic test: clock gate in the equivalence proof | The routed netlist of `bgw_lbist_top` is proved equal to an RTL that reads the gating-cell binding in place of the clock-gate wrapper, because the checker found no partner for the wrapper's latch. The latch model is therefore not compared with the cell, and with three clocks the check leaves glitches and clock crossings unchecked. |
 | Logic test: encoding bound | The 99% encoding figure holds for care bits placed at random over chains of the pattern's length from a length of 24 on (LR-6, LR-7). With unequal chain lengths or shorter patterns the tester's pattern generation must keep to the bound that the specification states, section 7. `make encode-rate` measures lengths of 32 and 1,024 only. |
 | Logic test: core reset next to a clock edge | The strobes into the clock controller's slice-side registers (the take, the tester-mode entry, the select strobes, the burst start) and the core gate's enables (the sequencer's pulse, the burst pulse) come from registers that the core reset clears asynchronously, and they are used in the same cycle. A `rst_ni` fall inside the setup window of a `clk_i` edge can therefore leave the functional owner, `test_mode_o`, the multiplexer select or a gate latch metastable, so that the owner or select is wrong until `slice_rst_ni` or the scan clock gets a runt pulse. The tester gate's enable has the same hazard against `test_clk_i` if the tester keeps that clock running through a core reset. A register on these strobes inside the clock controller would move every edge of the specification's run and hand-over sequences by one cycle, and a core reset asserted synchronously for them would change the reset rules of the specification, section 3.2, so neither was done. Found by reading; zero-delay simulation cannot reach it (`make test-lbist_edges_core` places the reset 1 ps from an edge and sees a clean outcome). The other crossing found by reading, `test_mode_o` into the sequencer's start decision, now passes a two-flop synchronizer. |
