@@ -270,10 +270,6 @@ package bgw_pkg;
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
-  function automatic logic [GroupW-1:0] macro_group(input logic [MacroW-1:0] macro);
-    return GroupW'(macro >> SlotW);
-  endfunction
-
   function automatic logic is_tag_group(input logic [GroupW-1:0] group);
     return group == GroupW'(TagGroup);
   endfunction
