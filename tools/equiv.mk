@@ -76,16 +76,17 @@ define eq_synth
 	@grep -E "FLOW-040" $(EQ_DIR)/$(1)/synth.log
 endef
 
-# Reference: the RTL as one flat module of word-level cells
-# $(call eq_ref,name)
+# Reference: the RTL as one flat module of word-level cells, written into the
+# run folder's in/ (the unit's own folder unless a second argument names one)
+# $(call eq_ref,name[,run folder])
 define eq_ref
-	@mkdir -p $(EQ_DIR)/$(1)/in
+	@mkdir -p $(EQ_DIR)/$(or $(2),$(1))/in
 	gatesyn ref --top $(call eq_top,$(1)) $(addprefix --lib ,$($(1)_ref_libs)) --lib $(lastword $(SYNTH_LIBS)) \
 	  $(addprefix --blackbox ,$($(1)_boxes)) \
 	  -I rtl -D BGW_RAM_MACRO=1 $(addprefix -G,$(call eq_params,$(1))) -F $(call eq_list,$(1)) \
-	  -o $(EQ_DIR)/$(1)/in/ref.v --findings $(EQ_DIR)/$(1)/ref.findings \
-	  > $(EQ_DIR)/$(1)/ref.log 2>&1 || (tail -20 $(EQ_DIR)/$(1)/ref.log; exit 1)
-	@grep -vE "^(wire|memory|module|file|box) |^/\*" $(EQ_DIR)/$(1)/ref.findings \
+	  -o $(EQ_DIR)/$(or $(2),$(1))/in/ref.v --findings $(EQ_DIR)/$(or $(2),$(1))/ref.findings \
+	  > $(EQ_DIR)/$(or $(2),$(1))/ref.log 2>&1 || (tail -20 $(EQ_DIR)/$(or $(2),$(1))/ref.log; exit 1)
+	@grep -vE "^(wire|memory|module|file|box) |^/\*" $(EQ_DIR)/$(or $(2),$(1))/ref.findings \
 	  | sed 's/^/$(1) reference finding: /' || true
 endef
 
@@ -129,16 +130,21 @@ $(addprefix equiv-,$(EQ_UNITS) $(EQ_LAYOUT_UNITS)): equiv-%:
 EQ_PHYSICAL = $(shell grep -ohE '^\s*(TAPCELL|FILLER|DECAP)[A-Za-z0-9_]*' $(NETLIST) 2>/dev/null \
                 | sort -u | sed "s/^ *//;s/.*/'&'/" | paste -sd, | sed 's/,/, /g')
 
-# A routed netlist against the RTL of its unit. The stages of the synthesis
-# that fed the layout guide the proof best, so STAGES may name them; else the
-# stages of this include's own synthesis of the unit are taken.
+# A routed netlist against the RTL of its unit. The reference is written again
+# from the RTL in the routed run's own folder at every run, so a reference that
+# an earlier revision left in the build folder never stands for this RTL. The
+# stages of the synthesis that fed the layout guide the proof best, so STAGES
+# may name them; else the stages of this include's own synthesis of the unit
+# are taken, and that synthesis runs first if the folder holds none. Stages are
+# hints only: the checker proves every point it matches through them.
 # make equiv-routed UNIT=bgw_march NETLIST=path/6_final.v [STAGES=folder]
 equiv-routed:
 	@test -n "$(UNIT)" -a -f "$(NETLIST)" || (echo "give UNIT and NETLIST"; exit 1)
-	@test -f $(EQ_DIR)/$(UNIT)/in/ref.v || $(MAKE) --no-print-directory equiv-$(UNIT)
+	@test -n "$(STAGES)" -o -d $(EQ_DIR)/$(UNIT)/in/stages || $(MAKE) --no-print-directory equiv-$(UNIT)
 	@mkdir -p $(EQ_DIR)/$(UNIT)_routed/in
-	rm -rf $(EQ_DIR)/$(UNIT)_routed/in/*
-	cp $(EQ_DIR)/$(UNIT)/in/ref.v $(EQ_DIR)/$(UNIT)/in/ref.v.boxes $(EQ_DIR)/$(UNIT)_routed/in/
+	rm -rf $(EQ_DIR)/$(UNIT)_routed/in/* $(EQ_DIR)/$(UNIT)_routed/ref.log $(EQ_DIR)/$(UNIT)_routed/ref.findings
+	$(call eq_prepare_$(UNIT))
+	$(call eq_ref,$(UNIT),$(UNIT)_routed)
 	cp -r $(or $(STAGES),$(EQ_DIR)/$(UNIT)/in/stages) $(EQ_DIR)/$(UNIT)_routed/in/stages
 	cp $(NETLIST) $(EQ_DIR)/$(UNIT)_routed/in/routed.v
 	$(call eq_prove,$(UNIT)_routed,$(UNIT),routed.v,'in/stages',$(EQ_PHYSICAL))
