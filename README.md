@@ -349,4 +349,3 @@ Each open point is listed with its reason.
 | Logic test: coverage runs | The coverage models start from zero, not from a random state. |
 | Logic test: mutant draw | The first 30 rows, drawn with shuf, fell in the register file, sequencer and clock controller only. Six more rows (M31 to M36) were drawn three from each of `bgw_lb_decomp` and `bgw_lb_compact` (`python3 dv/mutants/mutants.py --table lbist draw --seed lbist-draw-2 --units lb_decomp lb_compact --per-unit 3`), one control line and five data lines, because the two units hold only two control lines. All six are killed, but M34 changes a line that feeds only an assertion of `bgw_lb_compact`, so its kill shows the assertion and not a data check. M10's line moved into `bgw_reg_port.sv` with the shared port and its row followed it. The rest of `bgw_reg_port.sv` is in no mutant unit. |
 | Logic test: timing figures not specified | The specification gives no figure for the slice's wires or the tester's strobe. The SDCs assume 500 ps and 50 ps on the chain ports and a strobe 2 ns before the tester clock's rising edge. |
-| Reference netlist of the routed-netlist proofs | The routed-netlist equivalence step reuses a reference netlist that an earlier run left in its build folder without checking which revision wrote it, so a build folder reused across revisions can prove a layout against old RTL. The figures above were measured in a fresh folder for each revision. |
