@@ -141,9 +141,15 @@ register whose setup or access phase falls in that cycle completes with
 
 A TAP reset (``trst_ni`` low, or five TCK cycles with ``tms_i`` high) returns
 the TAP controller to Test-Logic-Reset and the instruction register to IDCODE.
-The core keeps running. An access already handed to the core completes there
-and its response is dropped. The register-access data register reads
-``done = 0`` while the core's acknowledge of that access is still high. An
+The core keeps running. An access is handed to the core at the first rising
+edge of ``clk_i`` after the TCK edge that issues it (section 8.3). A TAP reset
+asserted before that core edge withdraws the access, which is not performed.
+An access already handed to the core completes there and its response is
+dropped. A TAP reset inside the setup window of that core edge gives either
+outcome, and Capture-DR after the reset loads zero data and no error either
+way, so the tester reads the register again to learn which. The
+register-access data register reads ``done = 0`` while the core's
+acknowledge of that access is still high. An
 access issued after a TAP reset while the core is still performing the older
 one is performed after it.
 

@@ -197,6 +197,10 @@ a random start state; the boot run twice with different X values; the tester
 modes with encoded patterns, capture and unload, bypass with a broken chain,
 mode changes and resets in a tester mode; and the review findings LR-1 to
 LR-5.
+The cases that a reading found the specification had left open, and that it
+now decides (sections 6.4, 6.6, 7 and 8), have one test each in
+``test_lbist_gaps`` (suite ``lbist_gaps``), and the TAP reset after an
+access's issuing TCK edge has one more at ``bgw_top``, in ``test_top_tap``.
 
 The cover points are bound into ``bgw_lbist_top`` and are built only in the
 harness (``dv/tb/bgw_cover_lbist.sv``). A reset is counted in the phase that

@@ -489,10 +489,36 @@ sample at the same edge. A run that an ``ABORT`` or the quiesce timeout ends
 before that edge keeps that outcome. ``CYCLES`` then holds the edges from ``e0`` to the edge at
 which ``DONE`` is set, or zero before ``e0``.
 
+With ``R`` the third core edge after ``slice_rst_ni`` falls, an ``ABORT``
+performed at edge ``W`` of a run ends it as follows. With ``W`` at or before
+``R-2`` the run ends ``ABORTED`` at ``W+2``, so an ``ABORT`` whose ``DONE``
+edge is ``R`` itself keeps ``ABORTED``. With ``W`` at ``R-1`` or later the
+slice reset wins: the run ends at ``R+1`` with ``SLICE_RESET``, and neither
+``ABORTED`` nor ``PASS`` nor ``FAIL`` is set.
+
+After a run that a slice reset ends, ``MISR_LO`` and ``MISR_HI`` hold the
+MISR as the compacting pulses up to edge ``R`` left it, and it holds from
+``R`` until the init pulse of a later run. The value is not a signature of
+the run, and ``EXPECT`` is not compared with it. With ``R`` before ``e0+4``,
+the quiesce wait included, the MISR keeps its value from before the run.
+With ``R`` from ``e0+4`` up to the edge before pattern ``p``'s first unload
+pulse, it holds the interval signature after pattern ``p-1`` (section 5.2),
+zero for ``p = 1``. With ``R`` at or after an unload pulse, it also holds
+the outputs of the chains of the slice in reset compacted at the unload
+pulses up to ``R``.
+
 The core sees the slice reset through a synchronizer. It acts on the reset at
 the core edges from the third after ``slice_rst_ni`` falls to the fourth
-after it rises, and "while the slice is in reset" means those edges. A ``START`` taken in that window starts
-a run that ends with ``SLICE_RESET`` before ``e0``, with ``CYCLES`` zero.
+after it rises, and "while the slice is in reset" means those edges. A
+``START`` taken in that window (performed at edge ``w``, taken at ``w+1``)
+starts a run that ends at edge ``w+3`` with ``SLICE_RESET``, before ``e0``:
+``DONE``, ``STATUS.ERROR``, ``IRQ_STATUS.DONE`` and ``IRQ_STATUS.ERROR`` are
+set at ``w+3``, no scan pulse is given, ``CYCLES`` and ``PATTERNS_DONE`` read
+zero and the MISR keeps its value. If the core's view of ``test_mode_o`` is
+low at ``w+1``, ``quiesce_req_o`` is high in the two cycles that end at
+``w+2`` and ``w+3``, as at the start of any quiesce wait; the slice, being in
+reset, does not answer it. A ``START`` taken at the first edge after the
+window starts a run as usual.
 
 6.5 Modes
 ---------
@@ -526,6 +552,19 @@ status instructions are those of ``bgw_top`` (``IDCODE`` 0001,
 ``REG_ACCESS`` 1000, ``STATUS`` 1001, ``BYPASS`` 1111). The ``STATUS``
 instruction captures 10 bits: ``STATUS`` bits 7:0 in bits 7:0 and ``MODE`` in
 bits 9:8.
+
+A TAP register access is handed to the core at the first rising edge of
+``clk_i`` after the TCK edge that issues it (the rising edge of ``tck_i``
+that leaves Update-DR). A TAP reset asserted before that core edge withdraws
+the access, which is not performed. One asserted at or after that edge leaves
+the access to be performed at the edge at which it would be performed
+without the reset. This holds for a tester mode write too, which then takes
+the slice at ``w+1`` with the TAP in reset. A TAP reset inside the setup
+window of that core edge gives either outcome. Either way the access's
+response is dropped: Capture-DR after the reset loads zero data and no error,
+with ``done`` set once the core has finished the access, so the tester reads
+the register again to learn whether the access was performed. ``bgw_top``
+follows the same rule.
 
 7 Tester protocol
 =================
@@ -561,17 +600,41 @@ are the following.
   gate's pulses are full periods of ``clk_i`` on consecutive edges. The
   tester modes take ``K`` and ``G`` from ``CLOCKING`` without the range check
   of a ``START``, so a ``K`` of 0 gives one pulse, a ``K`` above 4 gives four,
-  and a ``G`` below 2 acts as 2. They are read while the burst runs, so the
-  tester writes ``CLOCKING`` only between bursts.
-- A fall of ``tester_se_i`` is taken only between bursts. One that the core
-  sees while a burst, its hand-back or a mode change is still in progress
-  starts no burst.
+  and a ``G`` below 2 acts as 2. A burst reads ``G`` at edge ``a+2`` and
+  ``K`` at edge ``a+G+2``, with the ``G`` it read. A ``CLOCKING`` write
+  performed at or before edge ``a+1`` therefore sets both for this burst, one
+  performed from ``a+2`` to ``a+G+1`` sets its ``K`` only, and one performed
+  later applies from the next burst. The tester writes ``CLOCKING`` only
+  between bursts.
+- A fall of ``tester_se_i`` is taken only between bursts. With ``a'`` the
+  first core edge after a later fall, one with ``a'`` at or before
+  ``a+G+K+4`` starts no burst, and one with ``a'`` at ``a+G+K+5``, the edge at
+  which the multiplexer returns to the tester clock, or later starts one as
+  above. ``scan_en_o`` follows ``tester_se_i`` (section 4.4), so a burst
+  pulse in a cycle with ``tester_se_i`` high shifts instead of capturing. A fall that
+  the core sees while a mode change is in progress starts no burst.
+- A change between the two tester modes performed at edge ``w`` during a
+  burst keeps the burst: its pulses come at the edges above, and the
+  multiplexer returns to the tester clock as without the change. The scan
+  units use the new mode from the cycle after ``w``.
 - A mode change into, out of or between the tester modes is made with
   ``test_clk_i`` low and ``tester_se_i`` low, from 10 core cycles before the
   TAP's write is performed until the TAP reports the access done.
 
 In bypass mode the tester shifts the concatenated chains of each channel
 directly, and capture works as in compressed mode.
+
+A tester mode left while ``test_clk_i`` runs, as by an APB write of
+``MODE`` performed at edge ``w`` that the tester did not expect, breaks the
+rules above, with the following outcome. A tester pulse that rose by edge
+``w+1`` is passed, none rises after ``w+1``, and one still high at edge
+``w+3`` is cut there, because the multiplexer then moves to the core clock.
+At 100 MHz this is a pulse that rises between edges ``w`` and ``w+1``. The
+slice stays held (section 3.1) and its contents are test data that only
+``slice_rst_ni`` makes harmless. A cut pulse can leave any value in the LFSR
+and the MISR, so ``MISR_LO`` and ``MISR_HI`` need not keep an earlier value,
+and the next run's init pulse or the tester's next update edge sets them
+again.
 
 The decompressor takes eight new variables at each edge and holds 64 in the
 LFSR, so a pattern can be encoded only if, for every ``k``, the care bits in
@@ -599,7 +662,20 @@ Quiesce timeout                                        Run ends untaken, ``TIMEO
 Signature mismatch                                     ``FAIL``, interrupt
 Core reset in a run                                    Section 3.2
 Slice reset in a run                                   ``SLICE_RESET``, interrupt
+``START`` taken while the slice is in reset            ``SLICE_RESET`` at ``w+3``, interrupt,
+                                                       section 6.4
+TAP access pending at a core reset, or performed       TAP error status 64 core cycles after
+before it with its result not yet at the TAP           the reset, the latter having taken
+                                                       effect, section 3.2
+Write of another code to ``CMD``, write to a           ``PSLVERR`` or the TAP error status,
+read-only register, access to an unmapped offset,      nothing changes, section 6.3
+write with ``pstrb_i`` other than ``0xF``
 APB write of a tester mode                             ``PSLVERR``, nothing changes
+TAP reset during a TAP access                          Performed or not by the first core edge
+                                                       after the issuing TCK edge, response
+                                                       dropped, section 6.6
+Fall of ``tester_se_i`` during a burst                 No burst, section 7
+Tester mode left with ``test_clk_i`` running           A tester pulse can be cut, section 7
 =====================================================  =========================================
 
 9 Phase-shifter taps

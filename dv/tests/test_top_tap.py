@@ -4,7 +4,8 @@
 # =============================================================================
 
 import cocotb
-from cocotb.triggers import ClockCycles, Event, FallingEdge, RisingEdge
+from cocotb.simtime import get_sim_time
+from cocotb.triggers import ClockCycles, Event, FallingEdge, RisingEdge, Timer
 from cocotbext.jtag import JTAGBus, JTAGDevice, JTAGDriver
 
 from model import repair_model as rm
@@ -902,6 +903,70 @@ async def test_tap_reset_alone(dut):
     final = await env.read("GROUP_MASK")
     if err or final != 0x00123:
         problems.append(f"write after a TAP reset: err {err}, GROUP_MASK 0x{final:05x}")
+    report(problems)
+
+
+async def issue_with_trst(dut, tap, addr, data, delta_ps):
+    """A TAP write issued by a bit-level DR scan, with trst_ni asserted ``delta_ps`` from the
+    first rising edge of clk_i after the issuing TCK edge; returns that delta's core edge time."""
+    await tap.scan("REG_ACCESS", reg_value(addr, 0, 1, 0))
+    last_core = [None]
+
+    async def core_rises():
+        while True:
+            await RisingEdge(dut.clk_i)
+            last_core[0] = round(get_sim_time("ps"))
+
+    watch = cocotb.start_soon(core_rises())
+    for tms in (1, 0, 0):
+        await tap.step(tms)
+    await tap.shift(48, reg_value(addr, data, 1, 1))
+    await tap.step(1)
+    # Update-DR: the next TCK rise issues the access
+    await FallingEdge(dut.tck_i)
+    dut.tms_i.value = 0
+    issue = round(get_sim_time("ps")) + TCK_PERIOD_PS // 2
+    behind = (issue - last_core[0]) % CLK_PERIOD_PS
+    core_edge = issue + (CLK_PERIOD_PS - behind)
+    watch.kill()
+
+    async def assert_trst():
+        await Timer(core_edge + delta_ps - round(get_sim_time("ps")), unit="ps")
+        dut.trst_ni.value = 0
+        dut.tms_i.value = 1
+
+    task = cocotb.start_soon(assert_trst())
+    await RisingEdge(dut.tck_i)
+    await task
+    tap.tracker.reset()
+    for _ in range(2):
+        await FallingEdge(dut.tck_i)
+    dut.trst_ni.value = 1
+    await tap.resync()
+    return core_edge
+
+
+@part("reset", limit_us=60)
+async def test_tap_reset_after_issue(dut):
+    """A TAP reset before the first core edge after the issuing TCK edge drops the access, one
+    after it leaves the access to be performed; the result scan shows done, no error, either way."""
+    bench = Bench(dut)
+    tap = await bench.start()
+    env = bench.env
+    regs = env.regs
+    problems = []
+    for delta, performed, value in ((-1, False, 0x00A5A), (1, True, 0x005A5)):
+        await env.write("GROUP_MASK", 0)
+        await issue_with_trst(dut, tap, regs.GROUP_MASK_OFFSET, value, delta)
+        await env.cycles(40)
+        final = await env.read("GROUP_MASK")
+        if (final == value) != performed:
+            problems.append(f"TAP reset {delta:+d} ps from the core edge after the issue: "
+                            f"GROUP_MASK 0x{final:05x}, performed expected {performed}")
+        rdata, done, err = await tap.reg_scan()
+        if (rdata, done, err) != (0, 1, 0):
+            problems.append(f"TAP reset {delta:+d} ps: result scan rdata 0x{rdata:08x} done {done} "
+                            f"err {err}")
     report(problems)
 
 

@@ -296,6 +296,7 @@ from the reference model `dv/model/lbist_model.py` and the GF(2) encoder
 | Figure | Target | Result |
 |---|---|---|
 | Tests of the subsystem | `make test` (suites of `dv/suites_lbist_*.mk`) | 181 passed, 0 failed, 43 suites, in the full CI run of this revision |
+| Cases the specification had left open (`START` in the slice-reset window, `ABORT` at the slice reset's first edge, the MISR after a slice reset, `CLOCKING` and a scan-enable fall in a burst, a mode change in a burst, an exit with the tester clock running, a TAP reset after an access's issuing TCK edge) | `make test-lbist_gaps` | 8 of 8 against the model and the specification's decisions; the `bgw_top` TAP reset case is `test_tap_reset_after_issue` of `make test-tap_reset_tb`, 1 of 1 |
 | Run length against `4 + P(SD + 2G + K) + SD + 2`, quiesce latencies 3 and 200, dividers 1 and 4, two shift lengths | `make test-lbist_run_quiesce` | `CYCLES` exact in every case |
 | Dividers 1, 2, 4 and 8, `K` of 1 to 4, `G` of 2 and 15 | `make test-lbist_run_good` | signature, `PASS`, `PATTERNS_DONE` and `CYCLES` equal to the model |
 | Pulse and scan-enable schedule, edge by edge | `make test-lbist_run_edges` | equal to the specification's run sequence |
@@ -338,14 +339,14 @@ Each open point is listed with its reason.
 | Mutant waiver | M26 survives and is waived as equivalent, proved with eqy (`make prove-m26`). |
 | No boundary scan | The TAP has no boundary-scan register; EXTEST and SAMPLE select BYPASS. |
 | Logic test: synthesis estimate of the tester clock | `make synth-lbist` reports the tester clock missed by 304 ps by its layout estimate, on the port-to-port path from `chain_so_i` to `tester_so_o`. The estimate keeps one start time for each input port, and `chain_so_i` carries input delays of both scan clocks, so it pairs a core scan clock launch with the tester clock's strobe, which the asynchronous clock groups of `syn/bgw_lbist.sdc` exclude. No true form of the constraints changed the figure (`tools/README.rst` lists the variants tried). The synthesis timer gives +7,226 ps on the path and the layout +6,887.4 ps (`make pnr-lbist`). |
-| Logic test: layout and gate level after the mode register | The scan units take their mode from a register of its own that carries the slice-reset mask (`doc/lbist_design.rst`, section 2.4), which brought `make synth-lbist` from 7,835 to 6,503 cells. The layout (`make pnr-lbist`) and the gate-level runs (`make gate-lbist-reset`, `make gate-lbist-run`) were not run again on this RTL; their rows above are those of the revision with the mask in front of the scan units. The mask needs the first stage of the clock controller's slice-reset synchronizer, which the register file copies, so a slice reset that falls inside the setup window of a core edge can reach the scan units one edge apart from the core side. |
+| Logic test: layout and gate level after the mode register | The scan units take their mode from a register of its own that carries the slice-reset mask (`doc/lbist_design.rst`, section 2.4), which brought `make synth-lbist` from 7,835 to 6,503 cells. The layout (`make pnr-lbist`) was not run again on this RTL, so its row above is that of the revision with the mask in front of the scan units. On the new synthesized netlist `make gate-lbist-reset` passed (1 of 1) and `make gate-lbist-run` passed (2 of 2); the other gate-level modules of the row above were not run again. The mask needs the first stage of the clock controller's slice-reset synchronizer, which the register file copies, so a slice reset that falls inside the setup window of a core edge can reach the scan units one edge apart from the core side. |
 | Logic test: clock gate in the equivalence proof | The routed netlist of `bgw_lbist_top` is proved equal to an RTL that reads the gating-cell binding in place of the clock-gate wrapper, because the checker found no partner for the wrapper's latch. The latch model is therefore not compared with the cell, and with three clocks the check leaves glitches and clock crossings unchecked. |
 | Logic test: encoding bound | The 99% encoding figure holds for care bits placed at random over chains of the pattern's length from a length of 24 on (LR-6, LR-7). With unequal chain lengths or shorter patterns the tester's pattern generation must keep to the bound that the specification states, section 7. `make encode-rate` measures lengths of 32 and 1,024 only. |
 | Logic test: core reset next to a clock edge | The strobes into the clock controller's slice-side registers (the take, the tester-mode entry, the select strobes, the burst start) and the core gate's enables (the sequencer's pulse, the burst pulse) come from registers that the core reset clears asynchronously, and they are used in the same cycle. A `rst_ni` fall inside the setup window of a `clk_i` edge can therefore leave the functional owner, `test_mode_o`, the multiplexer select or a gate latch metastable, so that the owner or select is wrong until `slice_rst_ni` or the scan clock gets a runt pulse. The tester gate's enable has the same hazard against `test_clk_i` if the tester keeps that clock running through a core reset. A register on these strobes inside the clock controller would move every edge of the specification's run and hand-over sequences by one cycle, and a core reset asserted synchronously for them would change the reset rules of the specification, section 3.2, so neither was done. Found by reading; zero-delay simulation cannot reach it (`make test-lbist_edges_core` places the reset 1 ps from an edge and sees a clean outcome). The other crossing found by reading, `test_mode_o` into the sequencer's start decision, now passes a two-flop synchronizer. |
 | Logic test: elaboration warnings | The elaboration check warns (SV-258) that the registers that drive the clock-gate enables and the multiplexer select clock blocks that read registers of the same edge. The gate's latch holds its enable through the high phase, and the LBIST suites check the schedule edge by edge; the hold of these paths depends on the clock tree. |
 | Logic test: tester mode entered one edge after an exit | An APB exit from a tester mode followed at the next edge by a TAP write of compressed mode moves the multiplexer to the tester clock and opens the tester gate one edge later than the specification, section 6.5, gives. It was seen by probing inside the clock controller on a copy; with `test_clk_i` low, as the tester protocol requires around a mode change, no pin shows it, and no test covers it. |
 | Logic test: the core's view of a take | The synchronizer that gives the core `test_mode_o` also delays its rise by two edges. No run can see it, because the earliest `START` after a take is taken at `e0+4` (an `ABORT` performed at `e0`), but this is argued and not asserted. |
-| Logic test: specification gaps | A reading of the specification found cases that it does not decide: the edge at which `DONE` is set for a `START` taken while the slice is in reset, the outcome of an `ABORT` whose `DONE` edge meets the slice reset's first edge, edges for the tester rules on `CLOCKING` and on a scan-enable fall during a burst, a change between the two tester modes during a capture burst, a TAP reset during a tester mode write, an APB exit while the tester clock runs, and the MISR after a run that a slice reset ends. A TAP reset that falls after the TCK edge that issues an access and before the core performs it, four core edges later, drops the access or lets it be performed depending on its timing, and Capture-DR afterwards shows done with no error either way (`make test-lbist_edges_tck_tap`, which accepts both); neither this specification nor that of `bgw_top` says when an issued access counts as handed to the core. Section 8's table also lacks rows for a `START` in the slice-reset window, the TAP error status after a core reset, the `PSLVERR` cases of section 6.3 and a scan-enable fall during a burst. |
+| Logic test: tester mode left with the tester clock running | The specification (section 7) now states the outcome of leaving a tester mode, for instance by an APB write, while `test_clk_i` runs against the tester protocol: a tester pulse still high at edge `w+3` is cut there when the multiplexer moves to the core clock, and the cut pulse reaches only the held slice, the LFSR and the MISR (`make test-lbist_gaps`, test `apb_exit_with_tester_clock`, which turns the clock monitor off around each exit). A clean outcome needs the clock controller to wait for the tester gate's output to be low before it moves the multiplexer, which is a change of `bgw_lb_occ.sv` and was left to its owner. |
 | Logic test: coverage runs | The coverage models start from zero, not from a random state. |
 | Logic test: mutant draw | The first 30 rows, drawn with shuf, fell in the register file, sequencer and clock controller only. Six more rows (M31 to M36) were drawn three from each of `bgw_lb_decomp` and `bgw_lb_compact` (`python3 dv/mutants/mutants.py --table lbist draw --seed lbist-draw-2 --units lb_decomp lb_compact --per-unit 3`), one control line and five data lines, because the two units hold only two control lines. All six are killed, but M34 changes a line that feeds only an assertion of `bgw_lb_compact`, so its kill shows the assertion and not a data check. M10's line moved into `bgw_reg_port.sv` with the shared port and its row followed it. The rest of `bgw_reg_port.sv` is in no mutant unit. |
 | Logic test: timing figures not specified | The specification gives no figure for the slice's wires or the tester's strobe. The SDCs assume 500 ps and 50 ps on the chain ports and a strobe 2 ns before the tester clock's rising edge. |
