@@ -206,8 +206,11 @@ The cover points are bound into ``bgw_lbist_top`` and are built only in the
 harness (``dv/tb/bgw_cover_lbist.sv``). A reset is counted in the phase that
 ``STATUS.PHASE`` shows when its pin falls, and an abort in the phase of the
 edge at which it is performed. ``make coverage-lbist`` fails if any of them,
-or any cover point of the units, is not hit, or if a file of the subsystem is
-under 90% of its lines or branches. The points are listed below.
+or any cover point of the units or of the TAP (``dv/tb/bgw_cover_tap.sv``,
+bound into every ``bgw_tap``), is not hit, or if a file that
+``bgw_lbist_top`` builds is under 90% of its lines or branches, the shared
+``bgw_tap.sv``, ``bgw_tap_core.sv``, ``bgw_sync.sv``, ``bgw_rst_sync.sv`` and
+``bgw_reg_port.sv`` included. The points are listed below.
 
 ================  ===========================================================
 Group             Points

@@ -14,8 +14,9 @@ LB_COV_MAIN   := $(shell $(PYTHON) -m cocotb_tools.config --share 2>/dev/null)/l
 LB_COV_LIBPY  := $(shell $(PYTHON) -m cocotb_tools.config --libpython 2>/dev/null)
 LB_COV_ENTRY  := $(shell $(PYTHON) -m cocotb_tools.config --pygpi-entry-point 2>/dev/null)
 
-# Test plan cover points, bound into bgw_lbist_top, so only the harness builds them
-LB_COVER := $(CURDIR)/dv/tb/bgw_cover_lbist.sv
+# Test plan cover points, bound into bgw_lbist_top and its bgw_tap, so only the
+# harness builds them
+LB_COVER := $(CURDIR)/dv/tb/bgw_cover_lbist.sv $(CURDIR)/dv/tb/bgw_cover_tap.sv
 lb_cover  = $(if $(filter tb_lbist,$(1)),$(LB_COVER))
 
 # Lint runs separately, so only errors stop a coverage build. Every variable

@@ -13,8 +13,10 @@ every decimal value as a sized literal, because Verilator reads a bare
 decimal parameter value as a 32-bit integer.
 
 ``lbist_report.py report MERGED`` prints the line and branch figures of each
-file of the logic test subsystem after ``lbist_exclusions.txt``, and the hit
-count of every cover point in those files and in ``bgw_cover_lbist.sv``. It
+file of the logic test subsystem after ``lbist_exclusions.txt``, the shared
+files that ``bgw_lbist_top`` builds included (TAP, synchronizers, register
+port), and the hit count of every cover point in those files, in
+``bgw_cover_lbist.sv`` and in the TAP's ``bgw_cover_tap.sv``. It
 fails on a file under the target, an unhit cover point, an unused exclusion or
 a subsystem file without coverage points.
 
@@ -50,9 +52,13 @@ load_known = _block_report.load_known
 TARGET_LINES = 90.0
 TARGET_BRANCHES = 90.0
 
-# Files of the subsystem in its file list, by name
-SUBSYSTEM = re.compile(r"^(bgw_lb_\w+|bgw_lbist_top|bgw_reg_port|bgw_clk_gate|bgw_clk_mux)\.sv$")
-COVER_FILE = "bgw_cover_lbist.sv"
+# Files of the subsystem in its file list, by name: its own files and the
+# shared ones that bgw_lbist_top builds (TAP, synchronizers, register port)
+SUBSYSTEM = re.compile(r"^(bgw_lb_\w+|bgw_lbist_top|bgw_reg_port|bgw_clk_gate|bgw_clk_mux|"
+                       r"bgw_tap|bgw_tap_core|bgw_sync|bgw_rst_sync)\.sv$")
+# Test plan cover points built in tb_lbist: the subsystem's own, and the TAP's,
+# which bgw_cover_tap.sv binds into every bgw_tap
+COVER_FILES = ("bgw_cover_lbist.sv", "bgw_cover_tap.sv")
 
 # Files that give Verilator no line or branch point at all
 NO_POINTS = {
@@ -216,7 +222,7 @@ def report(args):
         path = fields.get("f", "")
         name = Path(path).name
         kind = fields.get("t")
-        if kind == "user" and (name == COVER_FILE or name in wanted):
+        if kind == "user" and (name in COVER_FILES or name in wanted):
             covers[(name, fields.get("o"))] += count
             continue
         if name not in wanted or kind not in ("line", "branch"):
@@ -277,7 +283,8 @@ def report(args):
 
     # Every cover point of the test plan file and of the units, also one that
     # no model elaborated
-    for path in [ROOT / "dv" / "tb" / COVER_FILE] + [ROOT / "rtl" / name for name in wanted]:
+    for path in ([ROOT / "dv" / "tb" / name for name in COVER_FILES]
+                 + [ROOT / "rtl" / name for name in wanted]):
         text = path.read_text() if path.exists() else ""
         for name in re.findall(r"`BGW_COVER\(\s*(\w+)", text):
             covers.setdefault((path.name, name), 0)

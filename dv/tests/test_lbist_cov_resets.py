@@ -187,3 +187,131 @@ async def tap_access_after_tap_reset(env):
     assert (data, err) == (RESET_VALUE["ID"], 0), f"TAP read of ID 0x{data:x} err {err}"
     data, err = await tap.read(REG["SEED_LO"])
     assert (data, err) == (0x600DF00D, 0), f"TAP read of SEED_LO 0x{data:x} err {err}"
+
+
+# -----------------------------------------------------------------------------
+# TAP controller: every transition, a logic reset with an access pending, and
+# a request that a core reset leaves stale and a TAP reset withdraws
+# -----------------------------------------------------------------------------
+NEXT = {
+    "TLR": ("RTI", "TLR"),
+    "RTI": ("RTI", "SEL_DR"),
+    "SEL_DR": ("CAP_DR", "SEL_IR"),
+    "CAP_DR": ("SHIFT_DR", "EXIT1_DR"),
+    "SHIFT_DR": ("SHIFT_DR", "EXIT1_DR"),
+    "EXIT1_DR": ("PAUSE_DR", "UPD_DR"),
+    "PAUSE_DR": ("PAUSE_DR", "EXIT2_DR"),
+    "EXIT2_DR": ("SHIFT_DR", "UPD_DR"),
+    "UPD_DR": ("RTI", "SEL_DR"),
+    "SEL_IR": ("CAP_IR", "TLR"),
+    "CAP_IR": ("SHIFT_IR", "EXIT1_IR"),
+    "SHIFT_IR": ("SHIFT_IR", "EXIT1_IR"),
+    "EXIT1_IR": ("PAUSE_IR", "UPD_IR"),
+    "PAUSE_IR": ("PAUSE_IR", "EXIT2_IR"),
+    "EXIT2_IR": ("SHIFT_IR", "UPD_IR"),
+    "UPD_IR": ("RTI", "SEL_DR"),
+}
+
+
+def covering_walk(start="TLR"):
+    """TMS values that take every one of the 32 transitions at least once."""
+    todo = {(state, tms) for state in NEXT for tms in (0, 1)}
+    state = start
+    walk = []
+    while todo:
+        paths = {state: []}
+        frontier = [state]
+        found = None
+        while frontier and found is None:
+            following = []
+            for here in frontier:
+                for tms in (0, 1):
+                    if (here, tms) in todo:
+                        found = paths[here] + [tms]
+                        break
+                    there = NEXT[here][tms]
+                    if there not in paths:
+                        paths[there] = paths[here] + [tms]
+                        following.append(there)
+                if found is not None:
+                    break
+            frontier = following
+        for tms in found:
+            todo.discard((state, tms))
+            walk.append(tms)
+            state = NEXT[state][tms]
+    return walk, state
+
+
+async def idcode_from_tlr(env):
+    """Five TMS ones, then an IDCODE scan by hand; ends in Run-Test/Idle with the driver parked."""
+    dut = env.dut
+    await FallingEdge(dut.tck_i)
+    for tms in (1, 1, 1, 1, 1, 0, 1, 0, 0):
+        await tck_edge(dut, tms)
+    idcode = 0
+    for bit in range(32):
+        idcode |= await tck_edge(dut, int(bit == 31)) << bit
+    for tms in (1, 0):
+        await tck_edge(dut, tms)
+    env.tap.park()
+    return idcode
+
+
+@lbist_test()
+async def tap_state_walk(env):
+    """Every TAP transition once, under the IR value 0000 that the walk's Update-IR leaves (an
+    instruction with no register of its own, so BYPASS); no register changes, IDCODE after it."""
+    dut = env.dut
+    tap = await env.tap_init()
+    await env.write("SEED_LO", 0x0BAD_CAFE)
+    walk, _ = covering_walk("TLR")
+    await FallingEdge(dut.tck_i)
+    for tms in walk:
+        await tck_edge(dut, tms, tdi=0)
+    idcode = await idcode_from_tlr(env)
+    assert idcode == env.id_code, f"IDCODE 0x{idcode:08x} after the state walk"
+    data, err = await tap.read(REG["SEED_LO"])
+    assert (data, err) == (0x0BAD_CAFE, 0), f"SEED_LO 0x{data:x} err {err} after the state walk"
+    assert await env.read("SEED_LO") == 0x0BAD_CAFE
+
+
+@lbist_test()
+async def tap_logic_reset_with_access_pending(env):
+    """TMS ones to Test-Logic-Reset right after a write is issued: the write, handed to the
+    core, is performed, the TAP ends in IDCODE, and the next access works."""
+    dut = env.dut
+    tap = await env.tap_init()
+    await tap.reg_scan(REG["SEED_LO"], 0x5EED_0B0E, write=1, issue=1)
+    for tms in (1, 1, 1, 1, 1):
+        await tck_edge(dut, tms)
+    idcode = await idcode_from_tlr(env)
+    assert idcode == env.id_code, f"IDCODE 0x{idcode:08x} after the logic reset"
+    await env.cycles(40)
+    assert await env.read("SEED_LO") == 0x5EED_0B0E, "write lost with the logic reset"
+    data, err = await tap.read(REG["SEED_LO"])
+    assert (data, err) == (0x5EED_0B0E, 0), f"TAP read after the logic reset 0x{data:x} err {err}"
+
+
+@lbist_test()
+async def tap_reset_of_stale_request(env):
+    """A TAP write issued while the core is in reset is stale when the core leaves it; a TAP
+    reset before the 64-cycle error response withdraws it: not performed, the result scan shows
+    done, zero data and no error, and the next TAP write is performed."""
+    from test_lbist_edges_tck import dropped_result
+    dut = env.dut
+    tap = await env.tap_init()
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 0
+    await tap.reg_scan(REG["SEED_LO"], 0x57A1_E000, write=1, issue=1)
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+    env.model.core_reset()
+    await env.cycles(12)
+    await tap.trst()
+    await env.cycles(80)
+    seed = await env.read("SEED_LO")
+    assert seed == RESET_VALUE["SEED_LO"], f"stale write performed: SEED_LO 0x{seed:x}"
+    await dropped_result(env, "TAP reset of a stale request")
+    err = await tap.write(REG["SEED_LO"], 0x57A1_E001)
+    assert err == 0 and await env.read("SEED_LO") == 0x57A1_E001, "TAP write after it"

@@ -221,13 +221,15 @@ state-register cases are excluded, each by a rule with its reason in
 | `bgw_collect` | 520 | 523 | 99.4 | 122 | 123 | 99.2 |
 | `bgw_analyze` | 393 | 396 | 99.2 | 146 | 149 | 98.0 |
 | `bgw_repair` with fuse load and programming | 742 | 746 | 99.5 | 225 | 236 | 95.3 |
-| `bgw_tap_core` (`bgw_tap.sv` not measured) | 65 | 69 | 94.2 | 34 | 36 | 94.4 |
-| wrappers and packages (`bgw_top.sv`, `bgw_rst_sync.sv` not measured) | 23 | 23 | 100.0 | 10 | 10 | 100.0 |
+| `bgw_tap_core` (`bgw_tap.sv` measured by `make coverage-lbist`) | 65 | 69 | 94.2 | 34 | 36 | 94.4 |
+| wrappers and packages (`bgw_top.sv` not measured, `bgw_rst_sync.sv` measured by `make coverage-lbist`) | 23 | 23 | 100.0 | 10 | 10 | 100.0 |
 | Total | 2,370 | 2,388 | 99.2 | 810 | 831 | 97.5 |
 
 Every cover point of the test plan in the unit scope is hit, absorption
-included. The 15 points bound into `bgw_tap` and `bgw_top` are built only in
-the slice and are not measured (see the known issues).
+included. The 7 points bound into `bgw_tap` are measured in the logic test
+scope (`make coverage-lbist`), where `bgw_lbist_top` builds the same TAP. The
+8 points bound into `bgw_top` are built only in the slice and are not
+measured in CI (see the known issues).
 
 The formal proofs (`make formal`) give the results below, at Rs = Cs = 2 with
 16 rows. Every proof is unbounded. `formal/README.rst` states what each
@@ -309,7 +311,7 @@ from the reference model `dv/model/lbist_model.py` and the GF(2) encoder
 | Mutants (deliberate test bugs) | `make mutants-lbist` | 33 killed, 3 proved equivalent with eqy (`make prove-lbist-mutants`), 0 waived, 36 rows |
 | Formal proofs, sequencer | `make formal-lbist` | 15 properties proved by k-induction (depth 4) at S up to 3, P up to 3, every D, K and G, Q up to 15 |
 | Formal proofs, clock controller | `make formal-lbist` | 15 properties proved (abc pdr) |
-| Line and branch coverage under Verilator | `make coverage-lbist` | 100% of lines and branches in every file of the subsystem that has any, `bgw_reg_port.sv` included with its later-read conditions excluded because they are constant in this instance, 98 of 98 cover points |
+| Line and branch coverage under Verilator | `make coverage-lbist` | Every file that `bgw_lbist_top` builds, the shared `bgw_tap.sv`, `bgw_tap_core.sv`, `bgw_sync.sv`, `bgw_rst_sync.sv` and `bgw_reg_port.sv` included, with 105 of 105 cover points (the subsystem's 98 and the 7 TAP points of `bgw_cover_tap.sv`). Lines and branches: 100% in each of the subsystem's own files, `bgw_reg_port.sv` (its later-read conditions excluded, constant in this instance), `bgw_sync.sv` (10 of 10, 2 of 2), `bgw_rst_sync.sv` (7 of 7, 2 of 2) and `bgw_tap.sv` (93 of 93, 92 of 92); `bgw_tap_core.sv` 65 of 69 lines (94.2%) and 34 of 36 branches (94.4%). The four lines missed in `bgw_tap_core.sv` (117, 118, 125, 126) take a new request that rises while the core still performs one that a TAP reset withdrew; the register port answers a TAP access within two core cycles in this instance, and a TAP reset with a new scan takes dozens of TCK cycles, so they cannot be reached here. With the new suite `lbist_gaps` and the three new TAP tests of `lbist_cov_resets`, measured by rerunning those two suites on the models of a full run and merging (the full run before them had every file but the two TAP files at 100%) |
 | Synthesis at 600 MHz, ASAP7 slow corner, ideal clocks | `make synth-lbist` | 6,503 cells, 1,194 registers, 897.8 um2; slack +32.9 ps on the core clock (sequencer pattern count), +452.4 ps on the scan clock in LBIST mode (LFSR to `chain_si_o`), +7,236 ps on the tester clock, +1,263 ps on the tester scan clock, +3,904 ps on TCK. Before the scan units took their mode from a register: 7,835 cells, 1,190 registers, 1,049.7 um2, +69.7, +425.6 (mode register to the LFSR), +7,226, +1,310 and +3,904 ps |
 | Synthesized netlist from X, every control output known in reset and in the 200 cycles after it | `make gate-lbist-reset` | pass |
 | LBIST tests on the synthesized netlist, zero delay | `make gate-lbist-run`, and with `GATE_LBIST_MODULE` and `GATE_LBIST_TESTS` for the other test modules | 2 of 2 by default; 62 of 62 tests of `tb_lbist` when run once each, from the run, register, reset, tester, bug-hunt and coverage modules; the boot test (other parameters) and the modules `test_lbist_edges`, `test_lbist_edges_tck` and `test_lbist_hunt2` were not run on the netlist |
