@@ -632,9 +632,9 @@ rules above, with the following outcome. A tester pulse that rose by edge
 At 100 MHz this is a pulse that rises between edges ``w`` and ``w+1``. The
 slice stays held (section 3.1) and its contents are test data that only
 ``slice_rst_ni`` makes harmless. A cut pulse can leave any value in the LFSR
-and the MISR, so ``MISR_LO`` and ``MISR_HI`` need not keep an earlier value,
-and the next run's init pulse or the tester's next update edge sets them
-again.
+and the MISR, so ``MISR_LO`` and ``MISR_HI`` need not keep an earlier value.
+The next run's init pulse sets both again, and the tester's next update edge
+sets the LFSR.
 
 The decompressor takes eight new variables at each edge and holds 64 in the
 LFSR, so a pattern can be encoded only if, for every ``k``, the care bits in
