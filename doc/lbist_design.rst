@@ -94,8 +94,23 @@ modes, while ``test_clk_i`` is low, so the paths are timed as one clock in
 LBIST mode and are false paths in the tester modes. The one exception is a
 slice reset, which holds the slice's registers in reset. ``mode_o`` then shows
 a tester mode as functional from the edge at which ``slice_in_reset_i`` rises,
-one edge before the mode register itself is cleared, so that a read and the
-scan units agree with the specification's window of a slice reset.
+one edge before ``MODE`` itself is cleared, so that a read and the scan units
+agree with the specification's window of a slice reset.
+
+``mode_o`` is a register of its own beside ``MODE``, loaded with the next
+value of ``MODE`` and carrying the mask already, so the scan units see no
+logic between a register and their mode. Its mask needs the value that
+``slice_in_reset_i`` takes at the next edge, which is the first stage of the
+clock controller's slice-reset synchronizer. The register file takes
+``slice_rst_ni`` and holds a copy of that stage (the slice's reset
+synchronizer and one flop, on the core clock and the core reset, as in the
+clock controller). The read of ``MODE`` masks ``MODE`` with
+``slice_in_reset_i`` itself, and an assertion checks that the two agree at
+every edge. A slice reset that falls inside the setup window of a core edge
+can be counted at that edge by one copy and at the next by the other, so the
+scan units may then take the mask one edge earlier or later than the core
+side. The specification counts edges from the fall, and such a fall has no
+single first edge after it.
 
 3 Clocking
 ==========
@@ -213,13 +228,20 @@ a random start state; the boot run twice with different X values; the tester
 modes with encoded patterns, capture and unload, bypass with a broken chain,
 mode changes and resets in a tester mode; and the review findings LR-1 to
 LR-5.
+The cases that a reading found the specification had left open, and that it
+now decides (sections 6.4, 6.6, 7 and 8), have one test each in
+``test_lbist_gaps`` (suite ``lbist_gaps``), and the TAP reset after an
+access's issuing TCK edge has one more at ``bgw_top``, in ``test_top_tap``.
 
 The cover points are bound into ``bgw_lbist_top`` and are built only in the
 harness (``dv/tb/bgw_cover_lbist.sv``). A reset is counted in the phase that
 ``STATUS.PHASE`` shows when its pin falls, and an abort in the phase of the
 edge at which it is performed. ``make coverage-lbist`` fails if any of them,
-or any cover point of the units, is not hit, or if a file of the subsystem is
-under 90% of its lines or branches. The points are listed below.
+or any cover point of the units or of the TAP (``dv/tb/bgw_cover_tap.sv``,
+bound into every ``bgw_tap``), is not hit, or if a file that
+``bgw_lbist_top`` builds is under 90% of its lines or branches, the shared
+``bgw_tap.sv``, ``bgw_tap_core.sv``, ``bgw_sync.sv``, ``bgw_rst_sync.sv`` and
+``bgw_reg_port.sv`` included. The points are listed below.
 
 ================  ===========================================================
 Group             Points

@@ -221,13 +221,15 @@ state-register cases are excluded, each by a rule with its reason in
 | `bgw_collect` | 520 | 523 | 99.4 | 122 | 123 | 99.2 |
 | `bgw_analyze` | 393 | 396 | 99.2 | 146 | 149 | 98.0 |
 | `bgw_repair` with fuse load and programming | 742 | 746 | 99.5 | 225 | 236 | 95.3 |
-| `bgw_tap_core` (`bgw_tap.sv` not measured) | 65 | 69 | 94.2 | 34 | 36 | 94.4 |
-| wrappers and packages (`bgw_top.sv`, `bgw_rst_sync.sv` not measured) | 23 | 23 | 100.0 | 10 | 10 | 100.0 |
+| `bgw_tap_core` (`bgw_tap.sv` measured by `make coverage-lbist`) | 65 | 69 | 94.2 | 34 | 36 | 94.4 |
+| wrappers and packages (`bgw_top.sv` not measured, `bgw_rst_sync.sv` measured by `make coverage-lbist`) | 23 | 23 | 100.0 | 10 | 10 | 100.0 |
 | Total | 2,370 | 2,388 | 99.2 | 810 | 831 | 97.5 |
 
 Every cover point of the test plan in the unit scope is hit, absorption
-included. The 15 points bound into `bgw_tap` and `bgw_top` are built only in
-the slice and are not measured (see the known issues).
+included. The 7 points bound into `bgw_tap` are measured in the logic test
+scope (`make coverage-lbist`), where `bgw_lbist_top` builds the same TAP. The
+8 points bound into `bgw_top` are built only in the slice and are not
+measured in CI (see the known issues).
 
 The formal proofs (`make formal`) give the results below, at Rs = Cs = 2 with
 16 rows. Every proof is unbounded. `formal/README.rst` states what each
@@ -296,6 +298,7 @@ from the reference model `dv/model/lbist_model.py` and the GF(2) encoder
 | Figure | Target | Result |
 |---|---|---|
 | Tests of the subsystem | `make test` (suites of `dv/suites_lbist_*.mk`) | 185 passed, 0 failed, 46 suites, each suite run on its own two at a time after the core reset and tester-entry changes (not a full CI run; the last full CI run, before them, gave 181 of 181 in 43 suites) |
+| Cases the specification had left open (`START` in the slice-reset window, `ABORT` at the slice reset's first edge, the MISR after a slice reset, `CLOCKING` and a scan-enable fall in a burst, a mode change in a burst, an exit with the tester clock running, a TAP reset after an access's issuing TCK edge) | `make test-lbist_gaps` | 8 of 8 against the model and the specification's decisions; the `bgw_top` TAP reset case is `test_tap_reset_after_issue` of `make test-tap_reset_tb`, 1 of 1 |
 | Run length against `4 + P(SD + 2G + K) + SD + 2`, quiesce latencies 3 and 200, dividers 1 and 4, two shift lengths | `make test-lbist_run_quiesce` | `CYCLES` exact in every case |
 | Dividers 1, 2, 4 and 8, `K` of 1 to 4, `G` of 2 and 15 | `make test-lbist_run_good` | signature, `PASS`, `PATTERNS_DONE` and `CYCLES` equal to the model |
 | Pulse and scan-enable schedule, edge by edge | `make test-lbist_run_edges` | equal to the specification's run sequence |
@@ -311,8 +314,8 @@ from the reference model `dv/model/lbist_model.py` and the GF(2) encoder
 | Mutants (deliberate test bugs) | `make mutants-lbist` | 33 killed, 3 proved equivalent with eqy (`make prove-lbist-mutants`), 0 waived, 36 rows |
 | Formal proofs, sequencer | `make formal-lbist` | 15 properties proved by k-induction (depth 4) at S up to 3, P up to 3, every D, K and G, Q up to 15 |
 | Formal proofs, clock controller | `make formal-lbist` | 15 properties proved (abc pdr) |
-| Line and branch coverage under Verilator | `make coverage-lbist` | 100% of lines and branches in every file of the subsystem that has any, `bgw_reg_port.sv` included with its later-read conditions excluded because they are constant in this instance, 98 of 98 cover points |
-| Synthesis at 600 MHz, ASAP7 slow corner, ideal clocks | `make synth-lbist` | 7,835 cells, 1,190 registers, 1,049.7 um2; slack +69.7 ps on the core clock, +425.6 ps on the scan clock in LBIST mode (mode register to the LFSR), +7,226 ps on the tester clock, +1,310 ps on the tester scan clock, +3,904 ps on TCK |
+| Line and branch coverage under Verilator | `make coverage-lbist` | Every file that `bgw_lbist_top` builds, the shared `bgw_tap.sv`, `bgw_tap_core.sv`, `bgw_sync.sv`, `bgw_rst_sync.sv` and `bgw_reg_port.sv` included, with 105 of 105 cover points (the subsystem's 98 and the 7 TAP points of `bgw_cover_tap.sv`). Lines and branches: 100% in each of the subsystem's own files, `bgw_reg_port.sv` (its later-read conditions excluded, constant in this instance), `bgw_sync.sv` (10 of 10, 2 of 2), `bgw_rst_sync.sv` (7 of 7, 2 of 2) and `bgw_tap.sv` (93 of 93, 92 of 92); `bgw_tap_core.sv` 65 of 69 lines (94.2%) and 34 of 36 branches (94.4%). The four lines missed in `bgw_tap_core.sv` (117, 118, 125, 126) take a new request that rises while the core still performs one that a TAP reset withdrew; the register port answers a TAP access within two core cycles in this instance, and a TAP reset with a new scan takes dozens of TCK cycles, so they cannot be reached here. With the new suite `lbist_gaps` and the three new TAP tests of `lbist_cov_resets`, measured by rerunning those two suites on the models of a full run and merging (the full run before them had every file but the two TAP files at 100%) |
+| Synthesis at 600 MHz, ASAP7 slow corner, ideal clocks | `make synth-lbist` | 6,503 cells, 1,194 registers, 897.8 um2; slack +32.9 ps on the core clock (sequencer pattern count), +452.4 ps on the scan clock in LBIST mode (LFSR to `chain_si_o`), +7,236 ps on the tester clock, +1,263 ps on the tester scan clock, +3,904 ps on TCK. Before the scan units took their mode from a register: 7,835 cells, 1,190 registers, 1,049.7 um2, +69.7, +425.6 (mode register to the LFSR), +7,226, +1,310 and +3,904 ps |
 | Synthesized netlist from X, every control output known in reset and in the 200 cycles after it | `make gate-lbist-reset` | pass |
 | LBIST tests on the synthesized netlist, zero delay | `make gate-lbist-run`, and with `GATE_LBIST_MODULE` and `GATE_LBIST_TESTS` for the other test modules | 2 of 2 by default; 62 of 62 tests of `tb_lbist` when run once each, from the run, register, reset, tester, bug-hunt and coverage modules; the boot test (other parameters) and the modules `test_lbist_edges`, `test_lbist_edges_tck` and `test_lbist_hunt2` were not run on the netlist |
 | Layout of the whole top at WC and BC, 1,667 ps core, 10 ns tester clock, 20 ns TCK | `make pnr-lbist` | 9,146 cells, 1,291.8 um2, setup +418.9 ps and hold +67.2 ps at WC, setup +541.3 ps and hold +20.1 ps at BC, no router DRC violation, no unrouted net, routed netlist proved equal to the RTL |
@@ -341,15 +344,14 @@ Each open point is listed with its reason.
 | Mutant waiver | M26 survives and is waived as equivalent, proved with eqy (`make prove-m26`). |
 | No boundary scan | The TAP has no boundary-scan register; EXTEST and SAMPLE select BYPASS. |
 | Logic test: synthesis estimate of the tester clock | `make synth-lbist` reports the tester clock missed by 304 ps by its layout estimate, on the port-to-port path from `chain_so_i` to `tester_so_o`. The estimate keeps one start time for each input port, and `chain_so_i` carries input delays of both scan clocks, so it pairs a core scan clock launch with the tester clock's strobe, which the asynchronous clock groups of `syn/bgw_lbist.sdc` exclude. No true form of the constraints changed the figure (`tools/README.rst` lists the variants tried). The synthesis timer gives +7,226 ps on the path and the layout +6,887.4 ps (`make pnr-lbist`). |
-| Logic test: area of the slice-reset mode mask | Showing a tester mode as functional to the scan units from the edge at which the core sees a slice reset added 1,356 synthesized cells (+154 um2, `make synth-lbist`) and 1,564 routed cells (`make pnr-lbist`), about 21%, and the mode register to the LFSR became the worst scan-clock path (+425.6 ps). A trial that masked only the register read came back to 6,464 cells, with the scan units then seeing the tester mode one edge longer while the slice is held in reset. The mask was kept because the specification's window of a slice reset is stated for the mode as a whole. |
+| Logic test: layout and gate level after the mode register | The scan units take their mode from a register of its own that carries the slice-reset mask (`doc/lbist_design.rst`, section 2.4), which brought `make synth-lbist` from 7,835 to 6,503 cells. The layout (`make pnr-lbist`) was not run again on this RTL, so its row above is that of the revision with the mask in front of the scan units. On the new synthesized netlist `make gate-lbist-reset` passed (1 of 1) and `make gate-lbist-run` passed (2 of 2); the other gate-level modules of the row above were not run again. The mask needs the first stage of the clock controller's slice-reset synchronizer, which the register file copies, so a slice reset that falls inside the setup window of a core edge can reach the scan units one edge apart from the core side. |
 | Logic test: clock gate in the equivalence proof | The routed netlist of `bgw_lbist_top` is proved equal to an RTL that reads the gating-cell binding in place of the clock-gate wrapper, because the checker found no partner for the wrapper's latch. The latch model is therefore not compared with the cell, and with three clocks the check leaves glitches and clock crossings unchecked. |
 | Logic test: encoding bound | The 99% encoding figure holds for care bits placed at random over chains of the pattern's length from a length of 24 on (LR-6, LR-7). With unequal chain lengths or shorter patterns the tester's pattern generation must keep to the bound that the specification states, section 7. `make encode-rate` measures lengths of 32 and 1,024 only. |
 | Logic test: tester clock in a core reset | The core reset turns the tester gate's enable off at an edge of `clk_i`, which is not synchronized to `test_clk_i`, so the tester protocol (specification, section 7) keeps `test_clk_i` without a rising edge while `rst_ni` is low in a tester mode, and `rst_ni` low for at least four `clk_i` edges. The edge monitor of `tb_lbist` checks the rule and the tester driver keeps it. A tester that raises `test_clk_i` in a core reset can cut a pulse. The other choice, an enable synchronized into the tester clock, would take tester clock edges before the first shift of every mode entry and hand-back. |
 | Logic test: core reset needs the clock | The core reset of `bgw_lbist_top` passes both edges of `rst_ni` through two flops of `clk_i` (`bgw_rst_sync_edge`), so it takes effect only once `clk_i` has run two edges with `rst_ni` low, and every reset action comes two edges after the pin (specification, section 3.2). Before that the core state is whatever it powered up in; the slice reset alone keeps the slice on its functional clock. The harness `tb_lbist` therefore holds the core reset in effect at power-on for three edges. `make gate-lbist-reset` (control outputs known in reset from X), `make synth-lbist`, `make pnr-lbist`, the gate-level runs and `make coverage-lbist` were not run again after this change and the clock controller's hand-over change, so their rows above are of the RTL before them; of the coverage suites only `lbist_core_reset_run`, `lbist_core_reset_tester` and `lbist_mode_entry` were run, to check that the coverage model builds with the new harness. Of `make mutants-lbist` the clock controller's rows and M26 were run again (7 killed, M19 waived with `make prove-lbist-M19` passing again); no row's line moved. |
 | Logic test: elaboration warnings | The elaboration check warns (SV-258) that the registers that drive the clock-gate enables and the multiplexer select clock blocks that read registers of the same edge. The gate's latch holds its enable through the high phase, and the LBIST suites check the schedule edge by edge; the hold of these paths depends on the clock tree. |
 | Logic test: the core's view of a take | The synchronizer that gives the core `test_mode_o` also delays its rise by two edges. No run can see it, because the earliest `START` after a take is taken at `e0+4` (an `ABORT` performed at `e0`), but this is argued and not asserted. |
-| Logic test: specification gaps | A reading of the specification found cases that it does not decide: the edge at which `DONE` is set for a `START` taken while the slice is in reset, the outcome of an `ABORT` whose `DONE` edge meets the slice reset's first edge, edges for the tester rules on `CLOCKING` and on a scan-enable fall during a burst, a change between the two tester modes during a capture burst, a TAP reset during a tester mode write, an APB exit while the tester clock runs, and the MISR after a run that a slice reset ends. A TAP reset that falls after the TCK edge that issues an access and before the core performs it, four core edges later, drops the access or lets it be performed depending on its timing, and Capture-DR afterwards shows done with no error either way (`make test-lbist_edges_tck_tap`, which accepts both); neither this specification nor that of `bgw_top` says when an issued access counts as handed to the core. Section 8's table also lacks rows for a `START` in the slice-reset window, the TAP error status after a core reset, the `PSLVERR` cases of section 6.3 and a scan-enable fall during a burst. |
+| Logic test: tester mode left with the tester clock running | The specification (section 7) now states the outcome of leaving a tester mode, for instance by an APB write, while `test_clk_i` runs against the tester protocol: a tester pulse still high at edge `w+3` is cut there when the multiplexer moves to the core clock, and the cut pulse reaches only the held slice, the LFSR and the MISR (`make test-lbist_gaps`, test `apb_exit_with_tester_clock`, which turns the clock monitor off around each exit). A clean outcome needs the clock controller to wait for the tester gate's output to be low before it moves the multiplexer, which is a change of `bgw_lb_occ.sv` and was left to its owner. |
 | Logic test: coverage runs | The coverage models start from zero, not from a random state. |
 | Logic test: mutant draw | The first 30 rows, drawn with shuf, fell in the register file, sequencer and clock controller only. Six more rows (M31 to M36) were drawn three from each of `bgw_lb_decomp` and `bgw_lb_compact` (`python3 dv/mutants/mutants.py --table lbist draw --seed lbist-draw-2 --units lb_decomp lb_compact --per-unit 3`), one control line and five data lines, because the two units hold only two control lines. All six are killed, but M34 changes a line that feeds only an assertion of `bgw_lb_compact`, so its kill shows the assertion and not a data check. M10's line moved into `bgw_reg_port.sv` with the shared port and its row followed it. The rest of `bgw_reg_port.sv` is in no mutant unit. |
 | Logic test: timing figures not specified | The specification gives no figure for the slice's wires or the tester's strobe. The SDCs assume 500 ps and 50 ps on the chain ports and a strobe 2 ns before the tester clock's rising edge. |
-| Reference netlist of the routed-netlist proofs | The routed-netlist equivalence step reuses a reference netlist that an earlier run left in its build folder without checking which revision wrote it, so a build folder reused across revisions can prove a layout against old RTL. The figures above were measured in a fresh folder for each revision. |
