@@ -21,6 +21,7 @@ include tools/gate_lbist.mk
 include tools/pnr.mk
 include formal/formal.mk
 include formal/lbist_formal.mk
+include formal/errlog.mk
 include dv/coverage/coverage.mk
 include dv/coverage/lbist.mk
 include dv/equiv/reg_port.mk
