@@ -5,7 +5,7 @@
 
 START_PART_tb_errlog := bgw_errlog_top
 
-ERRLOG_TB := $(CURDIR)/dv/tb/tb_errlog.sv
+ERRLOG_TB := $(CURDIR)/dv/tb/tb_errlog.sv $(CURDIR)/dv/tb/bgw_el_props.sv
 
 # -----------------------------------------------------------------------------
 # Continuous integration
