@@ -281,10 +281,13 @@ module errlog_retire_check
   // Reachability
   CapRefused_C :
   cover property (@(posedge clk_i) !init_q && refused && (event_info.cause == CauseWayCap));
-  TwoRequests_C :
+  NextRequest_C :
   cover property (@(posedge clk_i) !init_q && retire_req && !retire_req_q &&
                   (u_retire.table_q[retire_tag].unacked || (u_retire.u_req.count_q > 1)));
-  WarmOwed_C :
-  cover property (@(posedge clk_i) !init_q && !warm_n && (entries[1].valid && entries[2].valid));
+  WarmStage_C :
+  cover property (@(posedge clk_i) !init_q && !warm_n && entries[1].valid && (cand_stage_q != '0));
+  LookupWays_C :
+  cover property (@(posedge clk_i) !init_q && settled_q &&
+                  ((lookup_mask & (lookup_mask - ways_t'(1))) != '0));
 
 endmodule
