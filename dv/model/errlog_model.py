@@ -3,12 +3,8 @@
 # errlog_model.py
 # Cycle model of the error logger
 # =============================================================================
-"""Cycle model of ``bgw_errlog_top``, written from its interface specification.
-
-The model holds the register state of one cycle. :meth:`ErrlogModel.step`
-takes the pins of that cycle, as the edge that ends it samples them, and
-moves to the next cycle. Outputs and register reads carry a mask of the bits
-that the specification fixes in that cycle; the other bits are free.
+"""Outputs and register reads carry a mask of the bits that the specification
+fixes in that cycle; the other bits are free.
 
 ``python3 errlog_model.py check`` runs the self-checks.
 """
@@ -519,6 +515,8 @@ class ErrlogModel:
         self.edge = edge
 
     def _edge(self, pins, e, warm_now, warm_next):
+        # Registers on the warm reset stay cleared at W0 and at W1, the edge
+        # that releases them; W0 alone adds the held reports to LOST.
         hold = warm_now or warm_next
         enter = warm_next and not warm_now
         causes = 0
@@ -713,6 +711,8 @@ class ErrlogModel:
             req_next, age_next = 0, 0
             self.owed = []
         self.req, self.req_idx, self.req_age = req_next, idx_next, age_next
+        # The retire unit has one event port, so a withdrawal at a result edge
+        # presents its TIMEOUT event a cycle later with a later stamp.
         if self.deferred is not None:
             events.append(self.deferred)
             self.deferred = None

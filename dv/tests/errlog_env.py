@@ -2,14 +2,8 @@
 # errlog_env.py
 # Error logger testbench: drivers, slice model, scoreboard
 # =============================================================================
-"""Cycle environment of the ``tb_errlog`` harness.
-
-One task runs at every falling edge of ``clk_i``. It compares the outputs of
-the cycle with the model, sets the pins of the cycle (resets, APB, both report
-ports, the acknowledge and the lookup set) and steps the model with them, so
-every mask, request, interrupt and read is checked in the cycle it appears.
-Cycle ``n`` is the one that the model's edge ``n`` starts.
-"""
+"""Cycle ``n`` is the one that the model's edge ``n`` starts. Pins set by a
+test apply from the coming cycle, ``env.cycle``."""
 
 import os
 import random
