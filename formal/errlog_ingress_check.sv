@@ -116,9 +116,9 @@ module errlog_ingress_check
   sum_t taken;
   logic saturated;
 
-  assign counted   = sum_t'(counters.correctable.value) + sum_t'(counters.uncorrectable.value);
-  assign taken     = sum_t'(counters.merged.value) + sum_t'(counters.processed.value);
-  assign resolved  = taken + sum_t'(counters.lost.value);
+  assign counted = sum_t'(counters.correctable.value) + sum_t'(counters.uncorrectable.value);
+  assign taken = sum_t'(counters.merged.value) + sum_t'(counters.processed.value);
+  assign resolved = taken + sum_t'(counters.lost.value);
   assign saturated = counters.correctable.saturated || counters.uncorrectable.saturated ||
                      counters.merged.saturated || counters.processed.saturated ||
                      counters.lost.saturated;
@@ -158,14 +158,14 @@ module errlog_ingress_check
   logic chk_queue;
   logic chk_input;
 
-  assign chk_counted     = counted == accepted_q;
-  assign chk_taken       = taken == delivered_q;
-  assign chk_drained     = in_valid || item_valid || (resolved == accepted_q);
+  assign chk_counted = counted == accepted_q;
+  assign chk_taken = taken == delivered_q;
+  assign chk_drained = in_valid || item_valid || (resolved == accepted_q);
   assign chk_unsaturated = !saturated;
-  assign chk_in_flight   = resolved + queued == accepted_q;
+  assign chk_in_flight = resolved + queued == accepted_q;
   assign chk_queue       = (occupancy <= OccW'(QueueDepth)) && repeats_ok &&
                            (sum_t'(u_ingress.held_q) == queued);
-  assign chk_input       = in_valid == (offered_q && warm_n);
+  assign chk_input = in_valid == (offered_q && warm_n);
 
   // ---------------------------------------------------------------------------
   // Environment

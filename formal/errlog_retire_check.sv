@@ -17,14 +17,14 @@ module errlog_retire_check
     input logic [TimeoutW-1:0] timeout_i,
 
     // Candidates and commands, four sets and four ways
-    input logic           cand_valid_i,
-    input logic [    1:0] cand_set_i,
-    input logic [    1:0] cand_way_i,
-    input bgw_el_reason_e cand_reason_i,
-    input logic           cmd_valid_i,
-    input bgw_el_op_e     cmd_op_i,
-    input logic [    1:0] cmd_set_i,
-    input logic [    1:0] cmd_way_i,
+    input logic                 cand_valid_i,
+    input logic           [1:0] cand_set_i,
+    input logic           [1:0] cand_way_i,
+    input bgw_el_reason_e       cand_reason_i,
+    input logic                 cmd_valid_i,
+    input bgw_el_op_e           cmd_op_i,
+    input logic           [1:0] cmd_set_i,
+    input logic           [1:0] cmd_way_i,
 
     // Slice
     input logic                  retire_ack_i,
@@ -56,30 +56,30 @@ module errlog_retire_check
   // ---------------------------------------------------------------------------
   // Design under proof
   // ---------------------------------------------------------------------------
-  bgw_el_cand_t        cand;
-  bgw_el_cmd_t         cmd;
-  logic                cand_ready;
-  logic                cand_done;
-  bgw_el_cand_result_e cand_result;
-  logic                cmd_take;
-  logic                cmd_done;
-  bgw_el_cmd_result_e  cmd_result;
-  logic [RetireIdxW-1:0] cmd_index;
-  logic                unpark;
-  logic                event_valid;
-  bgw_el_event_t       event_info;
-  logic                refused;
-  logic                timed_out;
-  logic                stale_ack;
-  logic [SmallCountW-1:0] stale_count;
-  logic                retire_req;
-  logic [SetW-1:0]     retire_set;
-  logic [WayW-1:0]     retire_way;
-  logic [RetireIdxW-1:0] retire_tag;
-  ways_t               lookup_mask;
-  bgw_el_table_entry_t table_entry;
-  logic                table_owed;
-  logic                table_outstanding;
+  bgw_el_cand_t                          cand;
+  bgw_el_cmd_t                           cmd;
+  logic                                  cand_ready;
+  logic                                  cand_done;
+  bgw_el_cand_result_e                   cand_result;
+  logic                                  cmd_take;
+  logic                                  cmd_done;
+  bgw_el_cmd_result_e                    cmd_result;
+  logic                [ RetireIdxW-1:0] cmd_index;
+  logic                                  unpark;
+  logic                                  event_valid;
+  bgw_el_event_t                         event_info;
+  logic                                  refused;
+  logic                                  timed_out;
+  logic                                  stale_ack;
+  logic                [SmallCountW-1:0] stale_count;
+  logic                                  retire_req;
+  logic                [       SetW-1:0] retire_set;
+  logic                [       WayW-1:0] retire_way;
+  logic                [ RetireIdxW-1:0] retire_tag;
+  ways_t                                 lookup_mask;
+  bgw_el_table_entry_t                   table_entry;
+  logic                                  table_owed;
+  logic                                  table_outstanding;
 
   always_comb begin
     cand          = '0;
@@ -167,16 +167,16 @@ module errlog_retire_check
   // History
   // ---------------------------------------------------------------------------
   bgw_el_table_entry_t [NumEntries-1:0] entries_q;
-  logic                [    CapW-1:0] way_cap_q;
-  logic                [    SetW-1:0] lookup_set_q;
+  logic                [      CapW-1:0] way_cap_q;
+  logic                [      SetW-1:0] lookup_set_q;
   ways_t                                expected_mask_q;
   logic                                 settled_q;
   logic                                 retire_req_q;
-  logic                [    SetW-1:0] retire_set_q;
-  logic                [    WayW-1:0] retire_way_q;
+  logic                [      SetW-1:0] retire_set_q;
+  logic                [      WayW-1:0] retire_way_q;
   logic                [RetireIdxW-1:0] retire_tag_q;
-  logic                [         2:0] cand_stage_q;
-  logic                [         2:0] cmd_stage_q;
+  logic                [           2:0] cand_stage_q;
+  logic                [           2:0] cmd_stage_q;
 
   always_ff @(posedge clk_i) begin
     entries_q       <= entries;
@@ -207,13 +207,13 @@ module errlog_retire_check
   logic                  cap_exceeded;
   logic                  written;
   logic [RetireIdxW-1:0] target;
-  logic chk_unique;
-  logic chk_way_cap;
-  logic chk_lookup;
-  logic chk_stable;
-  logic chk_target;
-  logic chk_served;
-  logic chk_latency;
+  logic                  chk_unique;
+  logic                  chk_way_cap;
+  logic                  chk_lookup;
+  logic                  chk_stable;
+  logic                  chk_target;
+  logic                  chk_served;
+  logic                  chk_latency;
 
   always_comb begin
     lines_repeated = 1'b0;
@@ -235,9 +235,9 @@ module errlog_retire_check
 
   assign target = retire_tag;
 
-  assign chk_unique  = !lines_repeated;
+  assign chk_unique = !lines_repeated;
   assign chk_way_cap = !cap_exceeded;
-  assign chk_lookup  = !settled_q || (lookup_mask == expected_mask_q);
+  assign chk_lookup = !settled_q || (lookup_mask == expected_mask_q);
   assign chk_stable  = !(retire_req && retire_req_q) ||
                        ((retire_set == retire_set_q) && (retire_way == retire_way_q) &&
                         (retire_tag == retire_tag_q));
@@ -245,7 +245,7 @@ module errlog_retire_check
                        ((target < RetireIdxW'(NumEntries)) && entries[target].valid &&
                         owed[target] && (entries[target].line.set == retire_set) &&
                         (entries[target].line.way == retire_way));
-  assign chk_served  = !(retire_req_q && !retire_req) || !owed[retire_tag_q];
+  assign chk_served = !(retire_req_q && !retire_req) || !owed[retire_tag_q];
   assign chk_latency = (cand_done == cand_stage_q[2]) && (cmd_done == cmd_stage_q[2]) &&
                        (!cand_ready || ((cand_stage_q == '0) && (cmd_stage_q == '0)));
 

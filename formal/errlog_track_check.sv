@@ -41,7 +41,7 @@ module errlog_track_check
     input bgw_el_cand_result_e cand_result_i
 );
 
-  localparam int unsigned IdxW   = $clog2(NumEntries);
+  localparam int unsigned IdxW = $clog2(NumEntries);
   localparam int unsigned QueueW = $clog2(NumEntries + 1);
 
   function automatic bgw_el_item_t make_item(input logic uncorrectable, input logic [1:0] set,
@@ -102,15 +102,15 @@ module errlog_track_check
   // ---------------------------------------------------------------------------
   // Design under proof
   // ---------------------------------------------------------------------------
-  bgw_el_report_t      inject_report;
-  logic                data_take;
-  logic                tag_take;
-  logic                inject_take;
-  logic                event_valid;
-  bgw_el_event_t       event_info;
-  logic                untracked;
-  logic [SmallCountW-1:0] untracked_count;
-  bgw_el_track_entry_t track_entry;
+  bgw_el_report_t                        inject_report;
+  logic                                  data_take;
+  logic                                  tag_take;
+  logic                                  inject_take;
+  logic                                  event_valid;
+  bgw_el_event_t                         event_info;
+  logic                                  untracked;
+  logic                [SmallCountW-1:0] untracked_count;
+  bgw_el_track_entry_t                   track_entry;
 
   assign inject_report = make_item(inject_uncorrectable_i, inject_set_i, inject_way_i, '0).report;
 
@@ -156,7 +156,7 @@ module errlog_track_check
   logic                [NumEntries-1:0] held;
   logic                [NumEntries-1:0] held_twice;
   logic                                 lines_repeated;
-  logic                [    IdxW-1:0] slot;
+  logic                [      IdxW-1:0] slot;
 
   assign entries = u_track.entry_q;
 
@@ -202,7 +202,7 @@ module errlog_track_check
   logic chk_take;
   logic chk_busy;
 
-  assign chk_unique  = !lines_repeated;
+  assign chk_unique = !lines_repeated;
   assign chk_pending = (held == pending) && (held_twice == '0) &&
                        (u_track.queue_count_q <= QueueW'(NumEntries));
   assign chk_offer   = !cand_valid ||
@@ -210,11 +210,11 @@ module errlog_track_check
                         (entries[cand.entry[IdxW-1:0]].state == TrackPending) &&
                         (entries[cand.entry[IdxW-1:0]].set == cand.line.set) &&
                         (entries[cand.entry[IdxW-1:0]].way == cand.line.way));
-  assign chk_idle    = cand_valid || (stage_q != '0) || (pending == '0);
+  assign chk_idle = cand_valid || (stage_q != '0) || (pending == '0);
   assign chk_take    = (int'(data_take) + int'(tag_take) + int'(inject_take) <= 1) &&
                        (!data_take || data_valid_i) && (!tag_take || tag_valid_i) &&
                        (!inject_take || inject_valid_i);
-  assign chk_busy    = (u_track.busy_q == (stage_q != '0)) && !(cand_valid && u_track.busy_q);
+  assign chk_busy = (u_track.busy_q == (stage_q != '0)) && !(cand_valid && u_track.busy_q);
 
   // ---------------------------------------------------------------------------
   // Environment
