@@ -92,13 +92,16 @@ module tb_lbist #(
   // Power-on: the core reset takes effect only at clk_i edges, so from the
   // random start state it is held in effect until the clock has run three
   // edges with rst_ni low, as after the specification's four edges. The
-  // coverage models start from zero, which is already in reset.
+  // coverage models start from zero, which is already in reset, and a netlist
+  // starts from X, which the core reset clears once it takes effect.
 `ifndef VERILATOR
+`ifndef BGW_GATE_NETLIST
   initial begin
     force u_top.rst_core_n = 1'b0;
     repeat (3) @(posedge clk_i);
     #0.1 release u_top.rst_core_n;
   end
+`endif
 `endif
 
   // ---------------------------------------------------------------------------
@@ -201,7 +204,12 @@ module tb_lbist #(
       .tester_pulses_o(tester_pulses_o)
   );
 
-  // Gate enables, select and slice-side strobes change only at clk_i edges
+  // Gate enables, select and slice-side strobes change only at clk_i edges.
+  // A synthesized netlist keeps none of these signals, so there the monitor is
+  // left out and only the clock monitor counts errors.
+`ifdef BGW_GATE_NETLIST
+  assign edge_errors = '0;
+`else
   bgw_lb_edge_monitor u_edge_monitor (
       .clk_i           (clk_i),
       .test_clk_i      (test_clk_i),
@@ -219,6 +227,7 @@ module tb_lbist #(
                          u_top.u_occ.sel_tester_strobe}),
       .errors_o        (edge_errors)
   );
+`endif
 
   assign clock_errors_o = phase_errors + edge_errors;
 

@@ -36,6 +36,12 @@ IDLE_VALUES = {
     "tester_so_o": 0,
 }
 
+# Outputs that the slice and TAP resets set asynchronously. The others come from
+# core registers, which a netlist from X holds unknown until the core reset
+# takes effect at edge r, the second clk_i edge after rst_ni falls.
+ASYNC_RESET_OUTPUTS = ("scan_clk_o", "test_mode_o", "tdo_en_o")
+BEFORE_EDGE_R = 1
+
 INPUTS = (
     "tester_se_i", "tester_update_i", "tester_si_i", "tms_i", "tdi_i", "fault_we_i",
     "fault_index_i", "fault_kind_i", "fault_cell_i", "fault_chain_i", "fault_position_i",
@@ -58,11 +64,11 @@ class Watch:
         self.unknown = []
         self.wrong = []
 
-    def sample(self, stage, clock_high):
+    def sample(self, stage, clock_high, outputs):
         dut = self.dut
         self.samples += 1
         where = f"{stage} cycle {self.cycle} {'high' if clock_high else 'low'}"
-        unknown = [f"{name}={getattr(dut, name).value}" for name in CONTROL_OUTPUTS
+        unknown = [f"{name}={getattr(dut, name).value}" for name in outputs
                    if not getattr(dut, name).value.is_resolvable]
         if unknown:
             self.unknown.append(f"{where}: {', '.join(unknown)}")
@@ -75,14 +81,14 @@ class Watch:
         if wrong:
             self.wrong.append(f"{where}: {', '.join(wrong)}")
 
-    async def cycles(self, stage, count):
+    async def cycles(self, stage, count, outputs=CONTROL_OUTPUTS):
         for _ in range(count):
             await RisingEdge(self.dut.clk_i)
             await Timer(SAMPLE_DELAY_PS, unit="ps")
-            self.sample(stage, True)
+            self.sample(stage, True, outputs)
             await FallingEdge(self.dut.clk_i)
             await Timer(SAMPLE_DELAY_PS, unit="ps")
-            self.sample(stage, False)
+            self.sample(stage, False, outputs)
             self.cycle += 1
 
 
@@ -97,7 +103,8 @@ async def start_test_clock(dut):
 # -----------------------------------------------------------------------------
 @cocotb.test()
 async def reset_from_x(dut):
-    """Every control output is known in reset and in every cycle after it, from X."""
+    """From X, every control output is known once its reset has taken effect, and in every
+    cycle after the release."""
     dut.rst_ni.value = 0
     dut.trst_ni.value = 0
     dut.slice_rst_ni.value = 0
@@ -119,7 +126,8 @@ async def reset_from_x(dut):
 
     watch = Watch(dut)
     started = time.monotonic()
-    await watch.cycles("reset", RESET_CYCLES)
+    await watch.cycles("reset", BEFORE_EDGE_R, ASYNC_RESET_OUTPUTS)
+    await watch.cycles("reset", RESET_CYCLES - BEFORE_EDGE_R)
 
     # Release in the low phase, after the last sample in reset
     dut.slice_rst_ni.value = 1
