@@ -9,9 +9,11 @@ GATE_LBIST_TESTS   ?= \.(good_slice_seeds|edge_schedule_handshake)$$
 GATE_LBIST_MAXLEN  ?= 32
 
 # The netlist's module is renamed in the run folder, and dv/tb/tb_lbist_gate.sv
-# takes the RTL top's name around it, so the logic test harness runs unchanged
+# takes the RTL top's name around it. BGW_GATE_NETLIST leaves out the parts of
+# the harness that reach into the RTL's hierarchy.
 GATE_LBIST_RENAMED  = $(1)/bgw_lbist_top_netlist.v
-GATE_LBIST_SOURCES  = $(RTL_DIR)/bgw_lb_pkg.sv $(CURDIR)/dv/tb/tb_lbist_gate.sv \
+GATE_LBIST_SOURCES  = +define+BGW_GATE_NETLIST \
+  $(RTL_DIR)/bgw_lb_pkg.sv $(CURDIR)/dv/tb/tb_lbist_gate.sv \
   $(abspath $(call GATE_LBIST_RENAMED,$(1))) \
   $(CURDIR)/dv/tb/bgw_lb_slice_model.sv $(CURDIR)/dv/tb/bgw_lb_clock_monitor.sv \
   $(CURDIR)/dv/tb/tb_lbist.sv -GMaxLen=$(GATE_LBIST_MAXLEN)
