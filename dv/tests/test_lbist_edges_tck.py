@@ -571,14 +571,20 @@ def tck_cases():
     return [(point, offset) for point, group in offsets.items() for offset in group]
 
 
-def outcome_rule(access, latency):
-    """Performed is False before the issue edge, True once the core edge w has risen, else open."""
+def hand_over_time(access):
+    """First rise of clk_i after the issuing TCK rise."""
+    return CORE_HIGH_PS + core_edges_at(access.issue_time) * CLK_PERIOD_PS
+
+
+def outcome_rule(access, latency, label):
+    """Performed when the TAP reset falls at or after the hand-over edge, and w, the edge at
+    which the core performs the access."""
+    hand_over = hand_over_time(access)
+    # Zero-delay simulation has no setup window, so a reset on the hand-over edge would race it
+    assert access.trst_time != hand_over, f"{label}: TAP reset on the hand-over edge"
+    assert (hand_over - access.issue_time) % CLK_PERIOD_PS, f"{label}: issue on a core edge"
     w = core_edges_at(access.issue_time) + latency
-    if access.trst_time < access.issue_time:
-        return False, w
-    if core_edges_at(access.trst_time) >= w:
-        return True, w
-    return None, w
+    return access.trst_time > hand_over, w
 
 
 async def learn_latency(env, bench):
@@ -606,25 +612,19 @@ async def learn_latency(env, bench):
     return latency
 
 
-def log_open(env, label, performed, notes):
-    text = f"{label}: {'performed' if performed else 'not performed'} (open window)"
-    notes.append(text)
-    env.dut._log.info(text)
-
-
 # -----------------------------------------------------------------------------
 # TAP reset in a register access
 # -----------------------------------------------------------------------------
 @lbist_test(test_clock=False)
 async def tap_reset_in_mode_entry_access(env):
-    """TAP reset against TCK edges in the access that writes compressed mode: not performed
-    before the issuing edge, performed once the core has performed it, the response dropped,
-    then a TAP read and, when taken, a compressed session against the model."""
+    """TAP reset against TCK edges in the access that writes compressed mode: withdrawn before
+    the first core edge after the issuing TCK edge, performed at w from that edge on, the
+    response dropped, then a TAP read and, when taken, a compressed session against the model."""
     dut = env.dut
     tap = await env.tap_init()
     bench = TesterBench(env)
     latency = await learn_latency(env, bench)
-    notes = []
+    counts = {False: 0, True: 0}
 
     async def body(point, offset):
         label = f"TAP reset at {point}{offset:+d} ps of a compressed mode write"
@@ -636,14 +636,12 @@ async def tap_reset_in_mode_entry_access(env):
         await env.cycles(8)
         records = await env.edge_log_stop()
         edges = by_edge(records)
-        rule, w = outcome_rule(access, latency)
+        rule, w = outcome_rule(access, latency, label)
+        counts[rule] += 1
         mode = await env.read("MODE")
         performed = mode == lm.MODE_COMPRESSED
         assert mode in (lm.MODE_FUNCTIONAL, lm.MODE_COMPRESSED), f"{label}: MODE {mode}"
-        if rule is None:
-            log_open(env, label, performed, notes)
-        else:
-            assert performed == rule, f"{label}: MODE {mode}, performed expected {rule}"
+        assert performed == rule, f"{label}: MODE {mode}, performed expected {rule}"
         assert level(dut.test_mode_o) == int(performed), f"{label}: test_mode_o"
         if performed:
             assert (edges[w + 1].test_mode, edges[w + 2].test_mode) == (0, 1), (
@@ -666,7 +664,7 @@ async def tap_reset_in_mode_entry_access(env):
             await bench.enter(lm.MODE_FUNCTIONAL)
 
     await each_case(env, bench, tck_cases(), body)
-    dut._log.info(f"{len(notes)} cases in the window between the issuing edge and w")
+    dut._log.info(f"{counts[True]} cases performed, {counts[False]} withdrawn")
 
 
 @lbist_test(test_clock=False)
@@ -703,15 +701,15 @@ async def tap_reset_in_status_read(env):
 
 @lbist_test(test_clock=False)
 async def tap_reset_in_start_write(env):
-    """TAP reset against TCK edges in a TAP START: not performed before the issuing edge, a run
-    that matches the model once the core has performed it, the response dropped, then a TAP
-    read of STATUS."""
+    """TAP reset against TCK edges in a TAP START: withdrawn before the first core edge after
+    the issuing TCK edge, from that edge on a run started at w that matches the model, the
+    response dropped, then a TAP read of STATUS."""
     dut = env.dut
     tap = await env.tap_init()
     bench = TesterBench(env)
     latency = await learn_latency(env, bench)
     config = RunConfig(seed=0x5A27, patterns=2, shift_len=env.max_len, divider=2, capture=3)
-    notes = []
+    counts = {False: 0, True: 0}
 
     async def body(point, offset):
         label = f"TAP reset at {point}{offset:+d} ps of a TAP START"
@@ -723,17 +721,14 @@ async def tap_reset_in_start_write(env):
         await access.drive(env, point, offset)
         await env.cycles(written.cycles() + 60)
         records = await env.edge_log_stop()
-        rule, w = outcome_rule(access, latency)
+        rule, w = outcome_rule(access, latency, label)
+        counts[rule] += 1
         requested = [r.edge for r in records if r.quiesce_req == 1]
         performed = bool(requested)
-        if rule is None:
-            log_open(env, label, performed, notes)
-        else:
-            assert performed == rule, f"{label}: run started {performed}, expected {rule}"
+        assert performed == rule, f"{label}: run started {performed}, expected {rule}"
         if performed:
-            if rule:
-                assert requested[0] == w + 2, (
-                    f"{label}: quiesce_req_o first high at {requested[0]}, START at w = {w}")
+            assert requested[0] == w + 2, (
+                f"{label}: quiesce_req_o first high at {requested[0]}, START at w = {w}")
             prediction = env.predict(written)
             status = await env.wait_done(written.cycles() + 200)
             outcome = await env.collect(written, prediction, written.expect, status, w)
@@ -747,7 +742,7 @@ async def tap_reset_in_start_write(env):
         assert (data, err) == (status, 0), f"{label}: TAP STATUS 0x{data:x}, APB 0x{status:x}"
 
     await each_case(env, bench, tck_cases(), body)
-    dut._log.info(f"{len(notes)} cases in the window between the issuing edge and w")
+    dut._log.info(f"{counts[True]} cases performed, {counts[False]} withdrawn")
 
 
 # -----------------------------------------------------------------------------
