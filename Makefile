@@ -15,6 +15,7 @@ LBIST_FILES := $(addprefix $(RTL_DIR)/,$(shell cat $(LBIST_F)))
 include tools/sim.mk
 include tools/synth.mk
 include tools/synth_lbist.mk
+include tools/synth_errlog.mk
 include tools/equiv.mk
 include tools/gate.mk
 include tools/gate_lbist.mk
