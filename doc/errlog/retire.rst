@@ -275,7 +275,26 @@ Assertion                  Property
 Only one outstanding request can exist, because the machine has one tag
 register.
 
-6 Unit suites
+6 Synthesis
+===========
+
+``make synth-errlog`` builds the logger with its units kept apart at the
+1,667 ps core clock and the ASAP7 slow-corner libraries. The unit's figures
+from that run are listed below.
+
+=====================  ==============
+Figure                 Value
+=====================  ==============
+Cells                  14,012
+Registers              2,057
+Area                   1,767.1 um2
+=====================  ==============
+
+The longest paths of the unit are the timeout compare, whose end moves the
+owed order for all 384 order bits, the 64-way set compare of the lookup, and
+the decide stage from the way count to the owed order's tail.
+
+7 Unit suites
 =============
 
 The suites below run the unit alone in ``dv/tb/tb_el_retire_unit.sv``. Every
