@@ -290,9 +290,10 @@ Registers              2,057
 Area                   1,767.1 um2
 =====================  ==============
 
-The longest paths of the unit are the timeout compare, whose end moves the
-owed order for all 384 order bits, the 64-way set compare of the lookup, and
-the decide stage from the way count to the owed order's tail.
+By the layout estimate of the same run, the unit's latest paths run from
+``TIMEOUT`` through the timeout compare to the owed order (5.6 ps to spare),
+from the owed count to the slot that takes a new entry (7.8 ps), and from
+``retire_ack_tag_i`` to ``STALE_ACKS`` (43.9 ps).
 
 7 Unit suites
 =============
