@@ -19,6 +19,7 @@ include tools/synth_errlog.mk
 include tools/equiv.mk
 include tools/gate.mk
 include tools/gate_lbist.mk
+include tools/gate_errlog.mk
 include tools/pnr.mk
 include formal/formal.mk
 include formal/lbist_formal.mk
