@@ -272,7 +272,27 @@ Assertion                  Property
 ``a_alloc_not_pending``    An allocation never chooses a pending entry
 =========================  ====================================================
 
-6 Verification
+6 Synthesis
+===========
+
+``make synth-errlog`` builds the logger with its units kept apart at the
+1,667 ps core clock and the ASAP7 slow-corner libraries. The unit's figures
+from that run are listed below.
+
+=====================  ==============
+Figure                 Value
+=====================  ==============
+Cells                  9,331
+Registers              1,274
+Area                   1,122.5 um2
+=====================  ==============
+
+By the layout estimate of the same run the clock is met, and none of the
+logger's four latest paths is in this unit. Its longest logic is the update
+stage, from the entries through the victim rows and the allocation to the
+entries, and the 48-bit increment of the leak period counter.
+
+7 Verification
 ==============
 
 The suite ``el_track_unit`` (``make test-el_track_unit``) runs the tracker in
