@@ -150,3 +150,24 @@ Assertion              Property
                        PROCESSED + LOST`` plus the running sum at every edge
                        while no counter is saturated
 =====================  =====================================================
+
+5 Synthesis
+===========
+
+``make synth-errlog`` builds the logger with its units kept apart at the
+1,667 ps core clock and the ASAP7 slow-corner libraries. The figures of each
+ingress instance from that run are listed below.
+
+====================  ===============  ===============
+Figure                Data port        Tag port
+====================  ===============  ===============
+Cells                 2,742            2,735
+Registers             676              676
+Area                  425.3 um2        425.3 um2
+====================  ===============  ===============
+
+By the layout estimate of the flat run the clock is met. The logger's two
+latest paths are in this unit, from the input register and the occupancy
+through the merge and full decisions into the counters. The same run notes
+that a build for speed would leave some 594 ps to spare, so these paths are
+long because the synthesis trades the spare time for area.

@@ -163,3 +163,23 @@ Assertion          Property
 ``a_head_valid``   ``head_valid_o`` is set exactly when the count was non-zero
                    two edges before and neither of the last two edges popped
 =================  ==========================================================
+
+5 Synthesis
+===========
+
+``make synth-errlog`` builds the logger with its units kept apart at the
+1,667 ps core clock and the ASAP7 slow-corner libraries. The unit's figures
+from that run are listed below.
+
+=====================  ==============
+Figure                 Value
+=====================  ==============
+Cells                  2,309
+Registers              750
+Area                   866.9 um2
+Macros                 2 ``fakeregfile_64x64``, 458.6 um2 together
+=====================  ==============
+
+By the layout estimate of the same run the clock is met, and none of the
+logger's four latest paths is in this unit. Its longest logic is the 48-bit
+increment of the time base.
