@@ -243,8 +243,7 @@ class ErrlogEnv:
         specification leaves a tick at that edge open.
         """
         if clear_of_leak:
-            while self.model.leak_due(4):
-                await self.cycles(1)
+            await self.until(lambda: not self.model.leak_due(4), 64, "a gap between leak ticks")
         fall = self.cycle
         self.warm_window = (fall, fall + low + 2)
         self.rst_ni = 0
@@ -439,7 +438,10 @@ class ErrlogEnv:
     def _cycle(self):
         seen = self._read_outputs()
         if self.checking:
+            known = len(self.mismatches)
             self._compare(seen)
+            if len(self.mismatches) > known:
+                self._wake_all()
         cycle = self.cycle
         for hook in list(self.hooks):
             hook(self, seen)
@@ -487,6 +489,15 @@ class ErrlogEnv:
             self.waiters = [w for w in self.waiters if w[0] > self.cycle]
             for _, trigger in ready:
                 trigger.set()
+
+    def _wake_all(self):
+        """Wake every waiting test so that its next check reports the mismatch."""
+        for _, trigger in self.waiters:
+            trigger.set()
+        self.waiters = []
+        for transfer in [self.current] + self.queue:
+            if transfer is not None:
+                transfer.done.set()
 
     # -------------------------------------------------------------------------
     # Results
@@ -556,7 +567,12 @@ def figure(text):
 
 
 def errlog_test(**kwargs):
-    """cocotb test on an environment out of its power-on reset, checked at the end."""
+    """cocotb test on an environment out of its power-on reset, checked at the end.
+
+    The simulated-time limit is the testbench's watchdog, about 1.2 million cycles.
+    """
+    kwargs.setdefault("timeout_time", 2000)
+    kwargs.setdefault("timeout_unit", "us")
 
     def wrap(body):
         async def run(dut):

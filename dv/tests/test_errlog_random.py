@@ -103,6 +103,8 @@ async def walk(env, seed, cycles):
         if event < 0.15:
             await env.until(lambda: not env.model.cmd_busy and not env.model.inject_valid,
                             200, "command and injection taken")
+            if 0 < env.model.leak_period < 8:
+                await env.transfer(1, "LEAK_PERIOD_LO", 60)
             await env.warm_reset(low=rng.randint(2, 6))
         elif event < 0.18:
             await env.power_on_reset(low=rng.randint(1, 5))
