@@ -55,7 +55,7 @@ TARGET_BRANCHES = 90.0
 # Files of the subsystem in its file list, by name: its own files and the
 # shared ones that bgw_lbist_top builds (TAP, synchronizers, register port)
 SUBSYSTEM = re.compile(r"^(bgw_lb_\w+|bgw_lbist_top|bgw_reg_port|bgw_clk_gate|bgw_clk_mux|"
-                       r"bgw_tap|bgw_tap_core|bgw_sync|bgw_rst_sync)\.sv$")
+                       r"bgw_tap|bgw_tap_core|bgw_sync|bgw_rst_sync|bgw_rst_sync_edge)\.sv$")
 # Test plan cover points built in tb_lbist: the subsystem's own, and the TAP's,
 # which bgw_cover_tap.sv binds into every bgw_tap
 COVER_FILES = ("bgw_cover_lbist.sv", "bgw_cover_tap.sv")
