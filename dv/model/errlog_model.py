@@ -276,6 +276,7 @@ class ErrlogModel:
         self.por_sync = 0
         self.accesses = []
         self.lost_reports = [0, 0]
+        self.displaced = []
         self._power_on()
 
     # -------------------------------------------------------------------------
@@ -586,6 +587,7 @@ class ErrlogModel:
                     victims = [k for k, it in enumerate(queue) if not it.report.uncorrectable]
                     if victims:
                         victim = queue.pop(victims[-1])
+                        self.displaced.append(victim.repeat)
                         causes |= self._lose(index, victim.repeat)
                         queue.append(Item(report, 1, index))
                     else:

@@ -193,6 +193,28 @@ async def uncorrectable_at_full_queue(env):
         assert seen == kept
         assert (await env.read_wide(("DATA", "TAG")[port] + "_LOST_LO"))[0] > 0
 
+    # Displaced entries holding merged reports: injections take a third of the picks
+    await env.write("THRESHOLD", 15)
+    await env.write("INJECT0", (1999 << 16) | (9 << 12))
+    env.tag.configure(rate=1.0, distinct=True, uc_share=0.0)
+    for phase in range(6):
+        await env.cycles(20 + phase)
+        start = env.cycle
+        for k in range(12):
+            env.post(1, "INJECT1", k)
+        for k in range(20):
+            env.report_at(0, env.data.word((1600 + 40 * phase + k, 3)), start + k)
+        for k in range(2 + phase % 3):
+            env.report_at(0, env.data.word((1700 + phase, 4)), start + 20 + k)
+        env.report_at(0, Report(1, 1750 + phase, 5, 7, 7, 0), start + 22 + phase % 3)
+        await env.until(lambda: not env.queue and env.current is None, 200, "injections sent")
+    env.tag.stop()
+    await env.quiesce()
+    assert max(env.model.displaced) > 1, env.model.displaced
+    for port in (0, 1):
+        seen, kept, _ = await env.conservation(port)
+        assert seen == kept
+
     # Correctable hits on a tracked line after a clear
     await env.write("THRESHOLD", 15)
     await hot(env, 0, (60, 6), 3)
