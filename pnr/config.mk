@@ -40,5 +40,14 @@ ifeq ($(BGW_UNIT),bgw_lbist_top)
 export SDC_FILE            = $(BGW_PNR_DIR)/bgw_lbist.sdc
 endif
 
+# The error logger's event log sits in two register-file macros
+ifeq ($(BGW_UNIT),bgw_errlog_top)
+export SDC_FILE            = $(BGW_PNR_DIR)/bgw_errlog.sdc
+export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
+export MACRO_PLACE_HALO    = 2 2
+export GDS_ALLOW_EMPTY     = fake.*
+endif
+
 # Per-corner timing and routing figures for the result table
 export POST_FINAL_REPORT_TCL = $(BGW_PNR_DIR)/final.tcl
