@@ -21,6 +21,7 @@ include tools/gate.mk
 include tools/gate_lbist.mk
 include tools/gate_errlog.mk
 include tools/pnr.mk
+include tools/pnr_errlog.mk
 include formal/formal.mk
 include formal/lbist_formal.mk
 include formal/errlog.mk
@@ -28,8 +29,10 @@ include dv/coverage/coverage.mk
 include dv/coverage/lbist.mk
 include dv/equiv/reg_port.mk
 
-# The error logger's lint, elaboration and suites
+# The error logger's lint, elaboration and suites, then its coverage, which
+# reads the same suite lines
 include dv/errlog.mk
+include dv/coverage/errlog.mk
 
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/bgw_lint.vlt
 SLANG_LINT     := slang -Irtl --error-limit=50
