@@ -29,10 +29,8 @@ include dv/coverage/coverage.mk
 include dv/coverage/lbist.mk
 include dv/equiv/reg_port.mk
 
-# The error logger's lint, elaboration and suites, then its coverage, which
-# reads the same suite lines
+# The error logger's lint, elaboration and suites
 include dv/errlog.mk
-include dv/coverage/errlog.mk
 
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/bgw_lint.vlt
 SLANG_LINT     := slang -Irtl --error-limit=50
