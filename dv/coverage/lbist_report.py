@@ -59,6 +59,9 @@ SUBSYSTEM = re.compile(r"^(bgw_lb_\w+|bgw_lbist_top|bgw_reg_port|bgw_clk_gate|bg
 # Test plan cover points built in tb_lbist: the subsystem's own, and the TAP's,
 # which bgw_cover_tap.sv binds into every bgw_tap
 COVER_FILES = ("bgw_cover_lbist.sv", "bgw_cover_tap.sv")
+FILE_LIST = ROOT / "rtl" / "bgw_lbist.f"
+EXCLUSIONS = HERE / "lbist_exclusions.txt"
+LABEL = "coverage-lbist"
 
 # Files that give Verilator no line or branch point at all
 NO_POINTS = {
@@ -76,7 +79,7 @@ ERROR_LINE = re.compile(r"^\s*(?:\[\d+\]\s*)?%Error")
 # -----------------------------------------------------------------------------
 def subsystem_files():
     names = []
-    for entry in (ROOT / "rtl" / "bgw_lbist.f").read_text().split():
+    for entry in FILE_LIST.read_text().split():
         name = Path(entry).name
         if SUBSYSTEM.match(name):
             names.append(name)
@@ -207,7 +210,7 @@ def percent(hit, total):
 def report(args):
     if not args.merged.exists():
         print(f"ERROR: no merged coverage file {args.merged}")
-        print("coverage-lbist: failed")
+        print(f"{LABEL}: failed")
         return 1
     rules = load_exclusions(args.exclusions)
     source = Source()
@@ -302,7 +305,7 @@ def report(args):
     print()
     for problem in problems:
         print(f"ERROR: {problem}")
-    print("coverage-lbist: " + ("failed" if problems else "passed"))
+    print(f"{LABEL}: " + ("failed" if problems else "passed"))
     return 1 if problems else 0
 
 
@@ -326,7 +329,7 @@ def main():
     suite.add_argument("folder")
     rep = sub.add_parser("report")
     rep.add_argument("merged", type=Path)
-    rep.add_argument("--exclusions", type=Path, default=HERE / "lbist_exclusions.txt")
+    rep.add_argument("--exclusions", type=Path, default=EXCLUSIONS)
     rep.add_argument("--misses", action="store_true", help="list the lines with missed points")
     args = parser.parse_args()
     if args.command == "suite":
