@@ -4,15 +4,24 @@
 # =============================================================================
 
 PYTHON        ?= python3
-COCOTB_VPI    := $(shell cocotb-config --lib-name-path vpi icarus 2>/dev/null)
-COCOTB_LIBPY  := $(shell cocotb-config --libpython 2>/dev/null)
-COCOTB_ENTRY  := $(shell $(PYTHON) -m cocotb_tools.config --pygpi-entry-point 2>/dev/null)
+ifndef BGW_COCOTB_VPI
+export BGW_COCOTB_VPI := $(shell cocotb-config --lib-name-path vpi icarus 2>/dev/null)
+endif
+COCOTB_VPI    := $(BGW_COCOTB_VPI)
+COCOTB_LIBPY  := $(BGW_COCOTB_LIBPY)
+COCOTB_ENTRY  := $(BGW_COCOTB_ENTRY)
 
 # Random start state of each testbench's design (START_PART_<toplevel>), whose
 # registers and memories run in two states from a draw of START_SEED
 START_SEED ?=
 sim_start = --two-state=random:$(or $(START_SEED),$(1)) \
   $(addprefix --two-state-module ,$(or $(START_PART_$(2)),$(error no START_PART_$(2))))
+
+# Threads of one simulator run. The simulator otherwise takes every core
+# for its build and its run, and the parallel suites then oversubscribed
+# the machine; parallel work comes from the make jobs instead.
+SIM_THREADS ?= 1
+sim_threads  = --threads $(SIM_THREADS) --build-threads $(SIM_THREADS)
 
 # cocotb run on the simulator
 # $(call sim_cocotb,build dir,toplevel,test modules,source arguments,seed,test filter)
@@ -26,7 +35,7 @@ define sim_cocotb
 	  GPI_USERS="$(COCOTB_LIBPY);$(COCOTB_ENTRY)" \
 	  PYTHONPATH=$(CURDIR)/dv:$(CURDIR)/dv/tests:$$PYTHONPATH \
 	  BGW_ROOT=$(CURDIR) \
-	  poppy sim --top $(2) --timescale 1ns/1ps -vpi $(COCOTB_VPI) --seed $(5) \
+	  poppy sim $(sim_threads) --top $(2) --timescale 1ns/1ps -vpi $(COCOTB_VPI) --seed $(5) \
 	    $(call sim_start,$(5),$(2)) -I$(RTL_DIR) $(4) > sim.log 2>&1; echo $$? > sim.rc
 endef
 
