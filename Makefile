@@ -12,6 +12,22 @@ LBIST_F   := rtl/bgw_lbist.f
 RTL_FILES := $(addprefix $(RTL_DIR)/,$(shell cat $(RTL_F)))
 LBIST_FILES := $(addprefix $(RTL_DIR)/,$(shell cat $(LBIST_F)))
 
+# cocotb's libraries, looked up once and handed down to every sub-make,
+# because each lookup starts the Python interpreter
+PYTHON ?= python3
+ifndef BGW_COCOTB_LIBDIR
+export BGW_COCOTB_LIBDIR := $(shell $(PYTHON) -m cocotb_tools.config --lib-dir 2>/dev/null)
+export BGW_COCOTB_SHARE  := $(shell $(PYTHON) -m cocotb_tools.config --share 2>/dev/null)
+export BGW_COCOTB_LIBPY  := $(shell $(PYTHON) -m cocotb_tools.config --libpython 2>/dev/null)
+export BGW_COCOTB_ENTRY  := $(shell $(PYTHON) -m cocotb_tools.config --pygpi-entry-point 2>/dev/null)
+endif
+
+# Job count: the cores that this process may use, which nproc reads from its
+# CPU affinity. A make started inside a parallel make takes no count of its
+# own and shares the job slots of the outer one.
+JOBS     ?= $(shell nproc)
+par_jobs  = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
+
 include tools/sim.mk
 include tools/synth.mk
 include tools/synth_lbist.mk
@@ -28,22 +44,28 @@ include dv/equiv/reg_port.mk
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/bgw_lint.vlt
 SLANG_LINT     := slang -Irtl --error-limit=50
 
-.PHONY: all ci lint test elab mutants pnr clean
+.PHONY: all ci lint test regress elab mutants pnr clean
 
 all: lint test elab
 
-# Everything continuous integration runs, in two phases. The proofs, lint,
-# elaboration and the model checks come first, side by side: a proof that
-# shares the cores with the simulations slows by far more than its share and
-# reached its time limit in a full run. The simulations, mutants and coverage
-# follow, each target with a job count of its own. With -k every recipe runs
-# to its end, so every failure is reported and still fails ci.
+# One phase of make ci: its targets in one make with one job count, stopped
+# and failed when it runs past its limit
+# $(call ci_phase,name,limit in seconds,targets)
+ci_phase = start=$$(date +%s); \
+  timeout -k 60 $(2) $(MAKE) --no-print-directory -k -j$(JOBS) $(3); phase=$$?; \
+  echo "ci: $(1) took $$(( $$(date +%s) - start )) s on $(JOBS) cores, limit $(2) s"; \
+  if [ $$phase -eq 124 ] || [ $$phase -eq 137 ]; then \
+    echo "ci: FAILED: $(1) ran past its limit of $(2) s and was stopped"; fi; \
+  [ $$phase -eq 0 ]
+
+# Everything continuous integration runs, in two phases: the proofs, lint,
+# elaboration and the model checks, then the simulations, mutants and
+# coverage (dv/ci_suites.mk). With -k every recipe runs to its end, so every
+# failure is reported and still fails ci.
 ci:
 	@status=0; \
-	$(MAKE) --no-print-directory -k -j6 formal formal-lbist lint elab model-check \
-	  encode-rate FORMAL_JOBS=3 || status=1; \
-	$(MAKE) --no-print-directory -k -j5 test mutants coverage coverage-lbist \
-	  MUTANT_JOBS=4 MUTANT_JOBS_LBIST=2 COV_JOBS=3 || status=1; \
+	$(call ci_phase,checks,$(CI_LIMIT_CHECKS),$(CI_CHECKS)) || status=1; \
+	$(call ci_phase,simulations,$(CI_LIMIT_SIMULATIONS),$(CI_SIMULATIONS)) || status=1; \
 	exit $$status
 
 # -----------------------------------------------------------------------------
@@ -96,15 +118,27 @@ START_PART_tb_lbist := bgw_lbist_top
 # Logic test subsystem suites, one file for each part of its test plan
 $(foreach f,$(sort $(wildcard dv/suites_lbist_*.mk)),$(eval include $(f)))
 
-# Suites run in parallel, one simulator process each
-JOBS ?= $(shell nproc)
+# The error logger's suites and CI targets, where its make include exists
+-include dv/errlog.mk
 
+# CI's share of the suites and the phases of make ci
+include dv/ci_suites.mk
+
+# The suites of CI, or every suite of every top, in parallel, one simulator
+# process each
 test:
-	@rm -f $(foreach s,$(SUITES),$(BUILD)/$(s)/results.xml)
-	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-,$(SUITES))
-	@echo "summary of $(words $(SUITES)) suites:"
-	@$(PYTHON) dv/check_results.py $(foreach s,$(SUITES),$(BUILD)/$(s)/results.xml)
+	@rm -f $(CI_RESULTS)
+	-@$(MAKE) --no-print-directory -k $(par_jobs) $(CI_TEST_TARGETS)
+	@echo "summary of the $(words $(CI_TEST_TARGETS)) suites of CI:"
+	@$(PYTHON) dv/check_results.py $(CI_RESULTS)
 
+REGRESS_SUITES = $(sort $(SUITES) $(ERRLOG_SUITES))
+
+regress:
+	@rm -f $(foreach s,$(REGRESS_SUITES),$(BUILD)/$(s)/results.xml)
+	-@$(MAKE) --no-print-directory -k $(par_jobs) $(addprefix test-,$(REGRESS_SUITES))
+	@echo "summary of $(words $(REGRESS_SUITES)) suites:"
+	@$(PYTHON) dv/check_results.py $(foreach s,$(REGRESS_SUITES),$(BUILD)/$(s)/results.xml)
 
 # -----------------------------------------------------------------------------
 # Self-checks of the logic test subsystem's reference model
@@ -130,8 +164,16 @@ elab:
 # -----------------------------------------------------------------------------
 MUTANT_UNITS       ?= march collar collect analyze regs repair tap
 MUTANT_UNITS_LBIST ?= lb_regs lb_seq lb_occ lb_decomp lb_compact
-MUTANT_JOBS        ?= $(JOBS)
-MUTANT_JOBS_LBIST  ?= $(MUTANT_JOBS)
+
+# Wall-clock limit of one row. A row runs one short test, so a row that
+# reaches it has hung, and it fails the target.
+MUTANT_LIMIT ?= 900
+
+# Rows of the enabled units, one make target each, so that the rows share the
+# job slots of the make that runs them
+mutant_rows = $(shell awk -F'\t' 'NR > 1 && index(" $(2) ", " " $$2 " ") { print $$1 }' $(1))
+MUTANT_ROWS       := $(call mutant_rows,dv/mutants/mutants.tsv,$(MUTANT_UNITS))
+MUTANT_ROWS_LBIST := $(call mutant_rows,dv/mutants/mutants_lbist.tsv,$(MUTANT_UNITS_LBIST))
 
 .PHONY: mutants-bisr mutants-lbist
 
@@ -139,11 +181,19 @@ MUTANT_JOBS_LBIST  ?= $(MUTANT_JOBS)
 mutants: mutants-bisr mutants-lbist
 
 mutants-bisr:
-	$(PYTHON) dv/mutants/mutants.py run --jobs $(MUTANT_JOBS) --units $(MUTANT_UNITS)
+	-@$(MAKE) --no-print-directory -k $(par_jobs) $(addprefix mutant-bisr-,$(MUTANT_ROWS))
+	@$(PYTHON) dv/mutants/mutants.py summary --units $(MUTANT_UNITS)
 
 mutants-lbist:
-	$(PYTHON) dv/mutants/mutants.py --table lbist run --jobs $(MUTANT_JOBS_LBIST) \
-	  --units $(MUTANT_UNITS_LBIST)
+	-@$(MAKE) --no-print-directory -k $(par_jobs) $(addprefix mutant-lbist-,$(MUTANT_ROWS_LBIST))
+	@$(PYTHON) dv/mutants/mutants.py --table lbist summary --units $(MUTANT_UNITS_LBIST)
+
+mutant-bisr-%:
+	@$(PYTHON) dv/mutants/mutants.py run --jobs 1 --limit $(MUTANT_LIMIT) --units $(MUTANT_UNITS) --only $*
+
+mutant-lbist-%:
+	@$(PYTHON) dv/mutants/mutants.py --table lbist run --jobs 1 --limit $(MUTANT_LIMIT) \
+	  --units $(MUTANT_UNITS_LBIST) --only $*
 
 # -----------------------------------------------------------------------------
 # Gate level: the synthesized controller on the slice, the data collar alone

@@ -18,14 +18,13 @@ FORMAL_RUNS := \
   signature_cover:signature:cover
 
 FORMAL_NAMES := $(foreach r,$(FORMAL_RUNS),$(word 1,$(subst :, ,$(r))))
-FORMAL_JOBS  ?= 4
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_NAMES))
 
 # Every run is attempted, several at once, and any failed, undecided or
 # timed-out one fails the target
 formal:
-	@$(MAKE) --no-print-directory -f $(FORMAL_TOP) -k -j$(FORMAL_JOBS) \
+	@$(MAKE) --no-print-directory -f $(FORMAL_TOP) -k $(par_jobs) \
 	  $(addprefix formal-,$(FORMAL_NAMES))
 
 define formal_run

@@ -15,14 +15,13 @@ LBIST_FORMAL_RUNS := \
   lb_occ_cover:lb_occ:cover
 
 LBIST_FORMAL_NAMES := $(foreach r,$(LBIST_FORMAL_RUNS),$(word 1,$(subst :, ,$(r))))
-FORMAL_JOBS        ?= 4
 
 .PHONY: formal-lbist $(addprefix formal-,$(LBIST_FORMAL_NAMES))
 
 # Every run is attempted, several at once, and any failed, undecided or
 # timed-out one fails the target
 formal-lbist:
-	@$(MAKE) --no-print-directory -f $(LBIST_FORMAL_MK) -k -j$(FORMAL_JOBS) \
+	@$(MAKE) --no-print-directory -f $(LBIST_FORMAL_MK) -k $(par_jobs) \
 	  $(addprefix formal-,$(LBIST_FORMAL_NAMES))
 
 # The clock controller's proof keeps going past a failed assertion, so its

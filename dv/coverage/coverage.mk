@@ -6,13 +6,11 @@
 VERILATOR          ?= verilator
 VERILATOR_COVERAGE ?= verilator_coverage
 COV_DIR            := $(abspath $(BUILD))/coverage
-COV_JOBS           ?= 3
-COV_CXX_JOBS       ?= 3
 
-COV_LIBDIR := $(shell $(PYTHON) -m cocotb_tools.config --lib-dir 2>/dev/null)
-COV_MAIN   := $(shell $(PYTHON) -m cocotb_tools.config --share 2>/dev/null)/lib/verilator/verilator.cpp
-COV_LIBPY  := $(shell $(PYTHON) -m cocotb_tools.config --libpython 2>/dev/null)
-COV_ENTRY  := $(shell $(PYTHON) -m cocotb_tools.config --pygpi-entry-point 2>/dev/null)
+COV_LIBDIR := $(BGW_COCOTB_LIBDIR)
+COV_MAIN   := $(BGW_COCOTB_SHARE)/lib/verilator/verilator.cpp
+COV_LIBPY  := $(BGW_COCOTB_LIBPY)
+COV_ENTRY  := $(BGW_COCOTB_ENTRY)
 
 # Test plan cover points, bound into the units; the collar's only where a
 # collar is built
@@ -67,7 +65,7 @@ $(1)/Vtop: $(RTL_FILES) $(filter %.sv,$(3)) $(call cover_files,$(3)) $(COV_MAIN)
 	$(VERILATOR) $(COV_FLAGS) $(call cov_public,$(2)) -Mdir $(1) --top-module $(2) -I$(RTL_DIR) \
 	  $(RTL_FILES) $(call cover_files,$(3)) $(filter-out +%,$(3)) $(call cov_slice_params,$(2)) \
 	  $(COV_MAIN) > $(1)/verilator.log 2>&1 && \
-	$(MAKE) -s -C $(1) -j$(COV_CXX_JOBS) -f Vtop.mk $(call cov_opt,$(2)) Vtop > $(1)/compile.log 2>&1; \
+	$(MAKE) -s -C $(1) $(par_jobs) -f Vtop.mk $(call cov_opt,$(2)) Vtop > $(1)/compile.log 2>&1; \
 	status=$$$$?; echo $$$$(( $$$$(date +%s) - start )) > $(1)/build.time; \
 	if [ $$$$status -ne 0 ]; then tail -n 20 $(1)/verilator.log $(1)/compile.log; exit 1; fi
 endef
@@ -105,7 +103,7 @@ endef
 define cov_all
 	@mkdir -p $(COV_DIR)/model
 	@rm -f $(foreach s,$(1),$(COV_DIR)/$(s)/results.xml $(COV_DIR)/$(s)/coverage.dat)
-	-@$(MAKE) --no-print-directory -k -j$(COV_JOBS) $(addprefix cov-,$(1))
+	-@$(MAKE) --no-print-directory -k $(par_jobs) $(addprefix cov-,$(1))
 	@status=0; \
 	echo "summary of $(words $(1)) suites under Verilator:"; \
 	for suite in $(1); do \

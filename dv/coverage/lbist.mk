@@ -4,15 +4,13 @@
 # =============================================================================
 
 LB_COV_DIR      := $(abspath $(BUILD))/coverage_lbist
-LB_COV_JOBS     ?= 2
-LB_COV_CXX_JOBS ?= 2
 LB_VERILATOR    ?= verilator
 LB_VERILATOR_COVERAGE ?= verilator_coverage
 
-LB_COV_LIBDIR := $(shell $(PYTHON) -m cocotb_tools.config --lib-dir 2>/dev/null)
-LB_COV_MAIN   := $(shell $(PYTHON) -m cocotb_tools.config --share 2>/dev/null)/lib/verilator/verilator.cpp
-LB_COV_LIBPY  := $(shell $(PYTHON) -m cocotb_tools.config --libpython 2>/dev/null)
-LB_COV_ENTRY  := $(shell $(PYTHON) -m cocotb_tools.config --pygpi-entry-point 2>/dev/null)
+LB_COV_LIBDIR := $(BGW_COCOTB_LIBDIR)
+LB_COV_MAIN   := $(BGW_COCOTB_SHARE)/lib/verilator/verilator.cpp
+LB_COV_LIBPY  := $(BGW_COCOTB_LIBPY)
+LB_COV_ENTRY  := $(BGW_COCOTB_ENTRY)
 
 # Test plan cover points, bound into bgw_lbist_top, so only the harness builds them
 LB_COVER := $(CURDIR)/dv/tb/bgw_cover_lbist.sv
@@ -49,7 +47,7 @@ $(LB_RUNTIME)/stamp: $(LB_COV_MAIN) $(CURDIR)/dv/coverage/lbist.mk
 	@echo "verilator: runtime in $(LB_RUNTIME)"
 	@$(LB_VERILATOR) $(LB_COV_FLAGS) -Mdir $(LB_RUNTIME) --top-module bgw_clk_mux \
 	  $(RTL_DIR)/bgw_clk_mux.sv $(LB_COV_MAIN) > $(LB_RUNTIME)/verilator.log 2>&1
-	@$(MAKE) -s -C $(LB_RUNTIME) -j$(LB_COV_CXX_JOBS) -f Vtop.mk $(LB_COV_OPT) \
+	@$(MAKE) -s -C $(LB_RUNTIME) $(par_jobs) -f Vtop.mk $(LB_COV_OPT) \
 	  $(LB_RUNTIME_OBJS) > $(LB_RUNTIME)/compile.log 2>&1 || (tail -n 20 $(LB_RUNTIME)/compile.log; exit 1)
 	@touch $@
 
@@ -66,7 +64,7 @@ $(1)/Vtop: $(LBIST_FILES) $(filter %.sv,$(3)) $(call lb_cover,$(2)) $(LB_RUNTIME
 	  $$$$($(PYTHON) dv/coverage/lbist_report.py params $(filter -G%,$(3))) $(LB_COV_MAIN) \
 	  > $(1)/verilator.log 2>&1 && \
 	cp $(addprefix $(LB_RUNTIME)/,$(LB_RUNTIME_OBJS)) $(1)/ && \
-	$(MAKE) -s -C $(1) -j$(LB_COV_CXX_JOBS) -f Vtop.mk $(LB_COV_OPT) Vtop > $(1)/compile.log 2>&1; \
+	$(MAKE) -s -C $(1) $(par_jobs) -f Vtop.mk $(LB_COV_OPT) Vtop > $(1)/compile.log 2>&1; \
 	status=$$$$?; echo $$$$(( $$$$(date +%s) - start )) > $(1)/build.time; \
 	if [ $$$$status -ne 0 ]; then tail -n 20 $(1)/verilator.log $(1)/compile.log; exit 1; fi
 endef
@@ -105,7 +103,7 @@ coverage-lbist:
 	@mkdir -p $(LB_COV_DIR)/model
 	@rm -f $(foreach s,$(LB_COV_SUITES),$(LB_COV_DIR)/$(s)/results.xml $(LB_COV_DIR)/$(s)/coverage.dat)
 	@date +%s > $(LB_COV_DIR)/start.time
-	-@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -k -j$(LB_COV_JOBS) $(addprefix coverage-lbist-,$(LB_COV_SUITES))
+	-@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -k $(par_jobs) $(addprefix coverage-lbist-,$(LB_COV_SUITES))
 	@status=0; \
 	echo "summary of $(words $(LB_COV_SUITES)) logic test suites under Verilator:"; \
 	for suite in $(LB_COV_SUITES); do \

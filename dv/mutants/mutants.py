@@ -10,8 +10,12 @@ draw  picks lines with shuf from a fixed random source and adds rows to the
       it draws that many lines from each unit of --units, over both classes,
       for units that an earlier draw missed.
 run   applies each row of the enabled units to a copy of rtl/ and runs the
-      row's test on it. A row whose test fails is killed. A build error or a
-      missing results file is reported as such and is never a kill.
+      row's test on it, or its whole suite where the row names no test. A
+      row whose test fails is killed. A build error, a missing results file
+      or a run past the wall-clock limit is reported as such and is never a
+      kill.
+summary   counts the verdicts that run left for the rows of the enabled
+          units, and fails unless every row is killed or waived.
 relocate  updates the line numbers of rows whose line was moved by an edit.
           A moved line is found by its exact text where that text occurs
           once in the file, by run as well.
@@ -60,10 +64,12 @@ OPERATORS = [
     (r"(?<![&|])\|(?![|=])", "&"),
 ]
 
-# A run that outlives this wall-clock limit gets no verdict; only the
-# testbench's own cycle watchdogs count as kills. In CI the mutants share the
-# cores with the test suites, and a slice suite took over 1,200 s there.
+# A run that outlives its wall-clock limit (--limit) gets no verdict; only
+# the testbench's own cycle watchdogs count as kills
 WALL_LIMIT_S = 3600
+
+# Process groups of the runs in flight, stopped when the runner is stopped
+RUNNING = set()
 
 CONTROL_WORDS = re.compile(
     r"state|valid|ready|req|ack|done|busy|start|enable|_en\b|pending|count|last|"
@@ -279,50 +285,88 @@ def apply(args):
     return 0
 
 
-def run_one(row):
+def work_dir(row):
+    return ROOT / "build" / "mutants" / TABLE.stem / row["id"]
+
+
+def run_one(row, limit=WALL_LIMIT_S):
     """Apply one row to a copy of rtl/ and run its test; returns (verdict, text)."""
-    work = ROOT / "build" / "mutants" / TABLE.stem / row["id"]
+    work = work_dir(row)
     if work.exists():
         shutil.rmtree(work)
     if not copy_mutant(row, work / "rtl"):
         return "broken", f"{row['id']}: line gone ({row['file']}:{row['line']})"
+    # A row's test is one test of its suite, matched by its whole name
+    test_filter = rf"\.{re.escape(row['test'])}\b" if row["test"] else ""
     command = ["make", "--no-print-directory", f"test-{row['suite']}",
                f"RTL_DIR={work / 'rtl'}", f"BUILD={work / 'build'}",
-               f"TEST_FILTER={row['test']}"]
+               f"TEST_FILTER={test_filter}"]
     process = subprocess.Popen(command, cwd=ROOT, stdout=subprocess.DEVNULL,
                                stderr=subprocess.DEVNULL, start_new_session=True)
+    RUNNING.add(process.pid)
     try:
-        process.wait(timeout=WALL_LIMIT_S)
+        process.wait(timeout=limit)
     except subprocess.TimeoutExpired:
         os.killpg(process.pid, signal.SIGTERM)
         process.wait()
-        return "broken", f"{row['id']}: no verdict within {WALL_LIMIT_S} s, not a kill"
+        return "broken", f"{row['id']}: no verdict within {limit} s, not a kill"
+    finally:
+        RUNNING.discard(process.pid)
     result = process
     results = work / "build" / row["suite"] / "results.xml"
     if not results.exists():
         return "broken", f"{row['id']}: no results (build error or crash), not a kill"
+    test = row["test"] or "(whole suite)"
     if result.returncode != 0:
-        return "killed", f"{row['id']}: killed by {row['suite']} {row['test']}".rstrip()
+        return "killed", f"{row['id']}: killed by {row['suite']} {test}"
     if row["waiver"]:
         return "waived", f"{row['id']}: survived, waived: {row['waiver']}"
     return "survived", f"{row['id']}: SURVIVED {row['file']}:{row['line']}: {row['new']}"
+
+
+def stop(signum, frame):
+    """Stop the runs in flight, which run in sessions of their own."""
+    for pid in list(RUNNING):
+        try:
+            os.killpg(pid, signal.SIGTERM)
+        except ProcessLookupError:
+            pass
+    sys.exit(128 + signum)
 
 
 def run(args):
     rows = [row for row in read_table() if row["unit"] in args.units]
     if args.only:
         rows = [row for row in rows if row["id"] in args.only]
+    signal.signal(signal.SIGTERM, stop)
+    signal.signal(signal.SIGINT, stop)
     counts = {"killed": 0, "survived": 0, "broken": 0, "waived": 0}
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for verdict, text in pool.map(run_one, rows):
+        for row, (verdict, text) in zip(rows, pool.map(lambda r: run_one(r, args.limit), rows)):
             counts[verdict] += 1
+            (work_dir(row) / "verdict").write_text(f"{verdict}\n{text}\n")
             print(text, flush=True)
-    print(f"mutants: {counts['killed']} killed, {counts['survived']} survived, "
-          f"{counts['waived']} waived, {counts['broken']} not run")
     if not rows:
         print("mutants: no row for the enabled units")
         return 1
+    if not args.only or len(rows) > 1:
+        print(f"mutants: {counts['killed']} killed, {counts['survived']} survived, "
+              f"{counts['waived']} waived, {counts['broken']} not run")
     return 1 if counts["survived"] or counts["broken"] else 0
+
+
+def summary(args):
+    rows = [row for row in read_table() if row["unit"] in args.units]
+    counts = {"killed": 0, "survived": 0, "broken": 0, "waived": 0}
+    for row in rows:
+        path = work_dir(row) / "verdict"
+        verdict = path.read_text().split()[0] if path.exists() else "broken"
+        counts[verdict] += 1
+        if verdict in ("survived", "broken"):
+            print(f"{row['id']}: {verdict if path.exists() else 'no verdict'}")
+    print(f"mutants ({TABLE.name}): {counts['killed']} killed, {counts['survived']} survived, "
+          f"{counts['waived']} waived, {counts['broken']} not run, {len(rows)} rows")
+    return 1 if counts["survived"] or counts["broken"] or not rows else 0
 
 
 def main():
@@ -337,7 +381,10 @@ def main():
     p_run = sub.add_parser("run")
     p_run.add_argument("--units", nargs="+", required=True)
     p_run.add_argument("--only", nargs="*")
-    p_run.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    p_run.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    p_run.add_argument("--limit", type=int, default=WALL_LIMIT_S)
+    p_summary = sub.add_parser("summary")
+    p_summary.add_argument("--units", nargs="+", required=True)
     sub.add_parser("relocate")
     p_apply = sub.add_parser("apply")
     p_apply.add_argument("id")
@@ -355,6 +402,8 @@ def main():
         return relocate(args)
     if args.command == "apply":
         return apply(args)
+    if args.command == "summary":
+        return summary(args)
     return run(args)
 
 
