@@ -35,6 +35,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import xml.etree.ElementTree as ET
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -316,6 +317,8 @@ def run_one(row, limit=WALL_LIMIT_S):
     results = work / "build" / row["suite"] / "results.xml"
     if not results.exists():
         return "broken", f"{row['id']}: no results (build error or crash), not a kill"
+    if not ET.parse(results).getroot().findall(".//testcase"):
+        return "broken", f"{row['id']}: no test of {row['suite']} matched '{row['test']}', not a kill"
     test = row["test"] or "(whole suite)"
     if result.returncode != 0:
         return "killed", f"{row['id']}: killed by {row['suite']} {test}"
