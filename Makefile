@@ -41,6 +41,10 @@ include dv/coverage/coverage.mk
 include dv/coverage/lbist.mk
 include dv/equiv/reg_port.mk
 
+# The error logger's lint, elaboration and suites, and its CI targets, where
+# its make include exists
+-include dv/errlog.mk
+
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/bgw_lint.vlt
 SLANG_LINT     := slang -Irtl --error-limit=50
 
@@ -117,9 +121,6 @@ START_PART_tb_lbist := bgw_lbist_top
 
 # Logic test subsystem suites, one file for each part of its test plan
 $(foreach f,$(sort $(wildcard dv/suites_lbist_*.mk)),$(eval include $(f)))
-
-# The error logger's suites and CI targets, where its make include exists
--include dv/errlog.mk
 
 # CI's share of the suites and the phases of make ci
 include dv/ci_suites.mk

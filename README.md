@@ -140,27 +140,49 @@ of `dv/requirements.txt`, is
 make ci
 ```
 
-It runs the following targets side by side:
+It runs in two phases. Each phase is one make whose job count is the number
+of cores that the process may use (`nproc`, which follows `taskset`; `JOBS`
+overrides it), and the targets of a phase share those jobs: the suites, the
+coverage models and their compiles, the proofs and the mutant rows are each
+one job of that make, and every simulator run uses one thread. A phase that
+runs past its limit is stopped and fails CI with a message that names it.
+The limits are a fixed part and a CPU time shared by the cores
+(`dv/ci_suites.mk`), so they follow the job count.
+
+The first phase runs the checks:
 
 - `make lint`: Verilator `-Wall` and slang on each shipped file list
   (`bgw_lbist.f` included) and on collection and analysis at Rs = Cs = 2;
 - `make elab`: the synthesis tool's check for latches, loops and undriven or
   multiply driven nets, with the clock-gate wrapper of `bgw_lbist_top` as a
   black box because its latch is the gating cell's own;
-- `make test`: every cocotb suite of `dv/suites.mk` and `dv/suites_lbist_*.mk`,
-  in parallel, each from a random start state drawn from its seed and then
-  reset;
-- `make mutants`: the deliberate one-line test bugs of
-  `dv/mutants/mutants.tsv` (memory BISR) and `dv/mutants/mutants_lbist.tsv`
-  (logic test subsystem), 30 and 36 rows, every one applied to a copy of the RTL;
-- `make formal` and `make formal-lbist`: the SymbiYosys proofs of `formal/`
-  for the memory BISR and for the logic test subsystem;
-- `make coverage` and `make coverage-lbist`: line and branch coverage under
-  Verilator, with the cover points of the test plans (`doc/design.rst` and
-  `doc/lbist_design.rst`, section 4);
+- the SymbiYosys proofs of `formal/` (`make formal` and `make formal-lbist`),
+  each proof a job of its own;
 - `make model-check`: the logic test reference model's self-checks, and a
   check that the committed phase-shifter table is its generator's output;
 - `make encode-rate`: the compressed-mode encoding rate of random patterns.
+
+The second phase runs the simulations:
+
+- `make test`: every unit suite of both tops, and at each top one short test
+  for every feature and every review finding (DR, SR and LR), run in CI
+  suites of a few tests each on the slice and on the logic test harness. The
+  table in `dv/ci_suites.mk` names the test of each item. Each suite starts
+  from a random state drawn from its seed and is then reset;
+- `make mutants`: the deliberate one-line test bugs of
+  `dv/mutants/mutants.tsv` (memory BISR) and `dv/mutants/mutants_lbist.tsv`
+  (logic test subsystem), 30 and 36 rows, every one applied to a copy of the
+  RTL and run against the test of its row, the shortest test that kills it.
+  The rows waived as equivalent name no test and run their whole suite;
+- `make coverage` and `make coverage-lbist`: line and branch coverage under
+  Verilator, with the cover points of the test plans (`doc/design.rst` and
+  `doc/lbist_design.rst`, section 4);
+- the error logger's CI targets, `ERRLOG_CI_TARGETS` of `dv/errlog.mk`, where
+  that file exists.
+
+`make regress` runs every suite of every top (`dv/suites.mk`,
+`dv/suites_lbist_*.mk` and the error logger's `ERRLOG_SUITES`) with the same
+job count. It stays outside CI and is run in full before each release.
 
 Outside CI run `make synth` (synthesis of the top, the units and the collars),
 `make synth-lbist` (synthesis of the logic test subsystem), `make pnr` (layout
