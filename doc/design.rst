@@ -159,10 +159,11 @@ File                    Unit
 ===========
 
 The cocotb suites of ``dv/suites.mk`` are the stimulus of the test plan. Each
-suite runs on the simulator (``make test``) and again as a Verilator model
-built with coverage (``make coverage``). The line and branch figures and the
-hit counts of the cover points below are taken from the Verilator runs,
-summed over every suite, instance and parameter set.
+suite runs on the simulator (``make regress``, and CI's share of them in
+``make test``) and again as a Verilator model built with coverage (``make
+coverage``). The line and branch figures and the hit counts of the cover
+points below are taken from the Verilator runs, summed over every suite,
+instance and parameter set.
 
 4.1 Coverage measures
 ---------------------

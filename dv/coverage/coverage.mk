@@ -55,16 +55,20 @@ cov_space := $(cov_empty) $(cov_empty)
 cov_model  = $(COV_DIR)/model/$(1)$(subst $(cov_space),,$(subst =,-,$(filter -G%,$(2) \
                $(call cov_slice_params,$(1)))))
 
+# The Verilator runtime is compiled once, by dv/coverage/lbist.mk, and copied
+# into each model folder
 define cov_build
 COV_MODELS += $(1)
 $(1)/Vtop: $(RTL_FILES) $(filter %.sv,$(3)) $(call cover_files,$(3)) $(COV_MAIN) \
-            $(CURDIR)/dv/coverage/coverage.mk $(CURDIR)/dv/coverage/slice_public.vlt
+            $(CURDIR)/dv/coverage/coverage.mk $(CURDIR)/dv/coverage/slice_public.vlt \
+            $(LB_RUNTIME)/stamp
 	@mkdir -p $(1)
 	@echo "verilator: $(2) $(filter -G%,$(3)) in $(1)"
 	@start=$$$$(date +%s); \
 	$(VERILATOR) $(COV_FLAGS) $(call cov_public,$(2)) -Mdir $(1) --top-module $(2) -I$(RTL_DIR) \
 	  $(RTL_FILES) $(call cover_files,$(3)) $(filter-out +%,$(3)) $(call cov_slice_params,$(2)) \
 	  $(COV_MAIN) > $(1)/verilator.log 2>&1 && \
+	cp $(addprefix $(LB_RUNTIME)/,$(LB_RUNTIME_OBJS)) $(1)/ && \
 	$(MAKE) -s -C $(1) $(par_jobs) -f Vtop.mk $(call cov_opt,$(2)) Vtop > $(1)/compile.log 2>&1; \
 	status=$$$$?; echo $$$$(( $$$$(date +%s) - start )) > $(1)/build.time; \
 	if [ $$$$status -ne 0 ]; then tail -n 20 $(1)/verilator.log $(1)/compile.log; exit 1; fi
@@ -124,7 +128,7 @@ endef
 # COV_SLICE_SUITES on the reduced slice model and takes about an hour.
 coverage: coverage-units
 
-coverage-top:
+coverage-top: $(LB_RUNTIME)/stamp
 	$(call cov_all,$(COV_SLICE_SUITES) $(COV_UNIT_SUITES),slice)
 
 # Every suite needs collars on every group
@@ -132,8 +136,8 @@ coverage-slice:
 	@$(MAKE) --no-print-directory coverage-every COV_COLLAR_GROUPS=131071
 
 .PHONY: coverage-every
-coverage-every:
+coverage-every: $(LB_RUNTIME)/stamp
 	$(call cov_all,$(BISR_SUITES) $(COV_EXTRA_SUITES),slice)
 
-coverage-units:
+coverage-units: $(LB_RUNTIME)/stamp
 	$(call cov_all,$(COV_UNIT_SUITES),units)

@@ -99,7 +99,7 @@ endef
 # -----------------------------------------------------------------------------
 .PHONY: coverage-lbist
 
-coverage-lbist:
+coverage-lbist: $(LB_RUNTIME)/stamp
 	@mkdir -p $(LB_COV_DIR)/model
 	@rm -f $(foreach s,$(LB_COV_SUITES),$(LB_COV_DIR)/$(s)/results.xml $(LB_COV_DIR)/$(s)/coverage.dat)
 	@date +%s > $(LB_COV_DIR)/start.time
