@@ -36,10 +36,10 @@ CI_UNIT_SUITES := \
 # Fuse programming, DR-4                    ci_repair         test_dr4_refused_bits
 # SR-1                                      ci_repair         test_unprogrammable_word
 # TAP, IDCODE and BYPASS                    ci_tap            test_idcode_bypass_capture
-# DR-8                                      ci_tap            test_dr8_core_reset_release
+# DR-8                                      ci_tap_reset      test_dr8_core_reset_release
 # DR-9                                      ci_tap            test_dr9_window_reads
-# SR-2                                      ci_tap            test_done_rule_and_pending_reset
-# SR-3                                      ci_tap            test_tap_reset_alone
+# SR-2                                      ci_tap_reset      test_done_rule_and_pending_reset
+# SR-3                                      ci_tap_reset      test_tap_reset_alone
 # DR-1, DR-2, DR-5, analysis                analyze (unit)    search_cap_maps, bank_switch, abort_marker
 # DR-7, boot sequence, soft repair, retest  regs_unit (unit)  test_boot and the scheduler tests
 # Logic test subsystem
@@ -94,9 +94,10 @@ endef
 CI_SUITES :=
 
 # Memory BISR on the slice
+$(eval $(call ci_suite,ci_tap_reset,tb_slice,test_top_tap,$(SLICE) -GDepth=1,\
+  test_dr8_core_reset_release test_done_rule_and_pending_reset test_tap_reset_alone))
 $(eval $(call ci_suite,ci_tap,tb_slice,test_top_tap,$(SLICE) -GDepth=1,\
-  test_idcode_bypass_capture test_dr8_core_reset_release test_dr9_window_reads \
-  test_done_rule_and_pending_reset test_tap_reset_alone))
+  test_idcode_bypass_capture test_dr9_window_reads))
 $(eval $(call ci_suite,ci_repair,tb_slice,test_top_repair,$(SLICE) -GDepth=1,\
   test_dr3_reload_and_refusal test_dr4_refused_bits test_unprogrammable_word))
 $(eval $(call ci_suite,ci_path_d1,tb_slice,test_top_path,$(SLICE) -GDepth=1,\
@@ -134,5 +135,5 @@ CI_CHECKS := lint elab model-check encode-rate \
   $(addprefix formal-,$(FORMAL_NAMES) $(LBIST_FORMAL_NAMES))
 CI_SIMULATIONS := test mutants coverage coverage-lbist $(ERRLOG_CI_TARGETS)
 
-CI_LIMIT_CHECKS      ?= $(call ci_limit,600,1800)
-CI_LIMIT_SIMULATIONS ?= $(call ci_limit,900,9000)
+CI_LIMIT_CHECKS      ?= $(call ci_limit,300,1500)
+CI_LIMIT_SIMULATIONS ?= $(call ci_limit,600,10800)
