@@ -133,7 +133,8 @@ test:
 	@echo "summary of the $(words $(CI_TEST_TARGETS)) suites of CI:"
 	@$(PYTHON) dv/check_results.py $(CI_RESULTS)
 
-REGRESS_SUITES = $(sort $(SUITES) $(ERRLOG_SUITES))
+# Every suite of every top, the longest first as the suite files list them
+REGRESS_SUITES = $(SUITES) $(filter-out $(SUITES),$(ERRLOG_SUITES))
 
 regress:
 	@rm -f $(foreach s,$(REGRESS_SUITES),$(BUILD)/$(s)/results.xml)
