@@ -37,8 +37,8 @@ include tools/gate_lbist.mk
 include tools/pnr.mk
 include formal/formal.mk
 include formal/lbist_formal.mk
-include dv/coverage/coverage.mk
 include dv/coverage/lbist.mk
+include dv/coverage/coverage.mk
 include dv/equiv/reg_port.mk
 
 # The error logger's lint, elaboration and suites, and its CI targets, where

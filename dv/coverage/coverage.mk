@@ -55,8 +55,8 @@ cov_space := $(cov_empty) $(cov_empty)
 cov_model  = $(COV_DIR)/model/$(1)$(subst $(cov_space),,$(subst =,-,$(filter -G%,$(2) \
                $(call cov_slice_params,$(1)))))
 
-# The Verilator runtime is compiled once, by dv/coverage/lbist.mk, and copied
-# into each model folder
+# The Verilator runtime is compiled once, by dv/coverage/lbist.mk, which is
+# read first, and copied into each model folder
 define cov_build
 COV_MODELS += $(1)
 $(1)/Vtop: $(RTL_FILES) $(filter %.sv,$(3)) $(call cover_files,$(3)) $(COV_MAIN) \

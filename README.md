@@ -184,6 +184,15 @@ The second phase runs the simulations:
 `dv/suites_lbist_*.mk` and the error logger's `ERRLOG_SUITES`) with the same
 job count. It stays outside CI and is run in full before each release.
 
+The CI run of this revision was measured from a clean clone with an empty
+HOME, as below. Other engineers' runs shared the machine throughout, so the
+wall times are longer than on an idle machine, and the CPU time is the
+figure that carries over.
+
+| Cores | Command | Wall time | CPU time (user + sys) |
+|---|---|---|---|
+@@CI_ROWS@@
+
 Outside CI run `make synth` (synthesis of the top, the units and the collars),
 `make synth-lbist` (synthesis of the logic test subsystem), `make pnr` (layout
 of each unit and of the logic test subsystem, with each routed netlist proved
