@@ -23,7 +23,7 @@ module tb_errlog_gate_reset;
   logic                  pwrite;
   logic [   ElAddrW-1:0] paddr;
   logic [   ElDataW-1:0] pwdata;
-  logic [ElDataW/8-1:0]  pstrb;
+  logic [ ElDataW/8-1:0] pstrb;
   logic [   ElDataW-1:0] prdata;
   logic                  pready;
   logic                  pslverr;
