@@ -45,8 +45,10 @@ include dv/coverage/lbist.mk
 include dv/coverage/coverage.mk
 include dv/equiv/reg_port.mk
 
-# The error logger's lint, elaboration and suites, and its CI targets
+# The error logger's lint, elaboration, suites and CI targets, then its
+# coverage, which reads the same suite lines
 include dv/errlog.mk
+include dv/coverage/errlog.mk
 
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/bgw_lint.vlt
 SLANG_LINT     := slang -Irtl --error-limit=50
