@@ -3,8 +3,10 @@
 # Gate-level runs of the error logger
 # =============================================================================
 
+# The routed netlist of make pnr-errlog runs the same way, with both variables
+# given on the command line
 GATE_ERRLOG_NETLIST ?= $(BUILD)/synth_errlog/bgw_errlog_top.v
-GATE_ERRLOG_DIR     := $(BUILD)/gate_errlog
+GATE_ERRLOG_DIR     ?= $(BUILD)/gate_errlog
 GATE_ERRLOG_MODULE  ?= test_errlog_top
 GATE_ERRLOG_TESTS   ?= \.latency_figures$$
 
@@ -20,7 +22,7 @@ GATE_ERRLOG_SOURCES = $(RTL_DIR)/bgw_el_pkg.sv $(CURDIR)/dv/tb/fakeregfile_64x64
 define gate_errlog_netlist
 	@test -f $(GATE_ERRLOG_NETLIST) || (echo "no $(GATE_ERRLOG_NETLIST), run make synth-errlog"; exit 1)
 	@mkdir -p $(1)
-	@sed 's/^module bgw_errlog_top(/module bgw_errlog_top_netlist(/' $(GATE_ERRLOG_NETLIST) \
+	@sed 's/^module bgw_errlog_top *(/module bgw_errlog_top_netlist(/' $(GATE_ERRLOG_NETLIST) \
 	  > $(call GATE_ERRLOG_RENAMED,$(1))
 	@grep -q '^module bgw_errlog_top_netlist(' $(call GATE_ERRLOG_RENAMED,$(1)) \
 	  || (echo "netlist top not renamed"; exit 1)
