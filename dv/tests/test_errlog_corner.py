@@ -5,8 +5,9 @@
 
 from errlog_env import errlog_test
 from model.errlog_model import (
-    COUNTING, EV_RETIRE, EV_TIMEOUT, IRQ_ALL, IRQ_DATA_LOST, IRQ_UNCORR,
-    OP_INSERT, OP_INSERT_EVICT, OP_REMOVE, PARKED, Report,
+    COUNTING, EV_RETIRE, EV_TIMEOUT, IRQ_ALL, IRQ_CMD_DONE, IRQ_DATA_LOST, IRQ_EVENT,
+    IRQ_LOG_DROP, IRQ_REFUSED, IRQ_SATURATED, IRQ_STALE_ACK, IRQ_TAG_LOST, IRQ_TIMEOUT,
+    IRQ_UNCORR, IRQ_UNTRACKED, OP_INSERT, OP_INSERT_EVICT, OP_REMOVE, PARKED, Report,
 )
 from test_errlog_review import command, hot, log_count, request_for
 
@@ -352,4 +353,55 @@ async def remove_oldest_owed_at_rise(env):
     assert env.cycle == rise + 12
     env.ack_at(2, env.cycle + 3)
     await settled(env)
+    await env.audit()
+
+
+# -----------------------------------------------------------------------------
+# Interrupt timing of each cause
+# -----------------------------------------------------------------------------
+async def provoke(env, cause):
+    if cause == IRQ_EVENT:
+        await env.report(0, Report(0, 1234, 1))
+    elif cause in (IRQ_DATA_LOST, IRQ_TAG_LOST):
+        env.data.configure(rate=1.0, distinct=True)
+        env.tag.configure(rate=1.0, distinct=True)
+        await env.cycles(40)
+    elif cause == IRQ_REFUSED:
+        await env.write("WAY_CAP", 1)
+        await command(env, (1300, 1), OP_INSERT)
+        await command(env, (1300, 2), OP_INSERT)
+    elif cause == IRQ_TIMEOUT:
+        env.acker.configure(weights={"never": 1.0})
+        await env.write("TIMEOUT", 5)
+        await command(env, (1301, 3), OP_INSERT_EVICT)
+    elif cause == IRQ_LOG_DROP:
+        env.data.configure(rate=0.5, distinct=True)
+        await env.cycles(200)
+    elif cause == IRQ_UNCORR:
+        await env.report(1, Report(1, 1302, 4, 130, 1, 0))
+    elif cause == IRQ_CMD_DONE:
+        await command(env, (1303, 5), OP_REMOVE)
+    elif cause == IRQ_STALE_ACK:
+        env.ack_at(7)
+    elif cause == IRQ_UNTRACKED:
+        env.data.configure(rate=1.0, distinct=True, uc_share=1.0)
+        env.tag.configure(rate=1.0, distinct=True, uc_share=1.0)
+        await env.cycles(120)
+
+
+@errlog_test()
+async def irq_each_cause(env):
+    """Each cause alone sets its IRQ_STATUS bit at its edge and raises irq_o one edge later."""
+    for bit in range(11):
+        cause = 1 << bit
+        if cause == IRQ_SATURATED:
+            continue
+        env.dut._log.info("interrupt cause %d from cycle %d", bit, env.cycle)
+        await env.write("IRQ_ENABLE", cause)
+        await provoke(env, cause)
+        await settled(env)
+        assert await env.read("IRQ_STATUS") & cause, f"cause {bit} not set"
+        await env.write("IRQ_ENABLE", 0)
+        await env.write("IRQ_STATUS", IRQ_ALL)
+        await env.cycles(3)
     await env.audit()

@@ -11,6 +11,7 @@ from model.errlog_model import IRQ_SATURATED, Report
 async def counters_saturate(env):
     """Counters of 8 bits: exact below the maximum, then held with SATURATED and one interrupt each."""
     assert env.counter_w == 8
+    await env.write("IRQ_ENABLE", IRQ_SATURATED)
     env.data.configure(rate=1.0, distinct=True)
     env.tag.configure(rate=1.0, hot=[(9, 9)], hot_share=0.6, sets=(0, 15))
     await env.cycles(150)
