@@ -242,3 +242,83 @@ their make targets.
        XOR of two others within 1,024 cycles, and draws chains 190 and 225
        again.
      - ``make model-check``: the generator's checks rerun on the committed table
+
+4 Findings on the error logger
+==============================
+
+The error logger's plan was reviewed once before design work by a reviewer
+who had only the requirements and the plan. The budgets were recomputed and
+held. The findings are EL-1 to EL-5, and each covering test runs at
+``bgw_errlog_top`` against the reference model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - EL-1
+     - Line A's request times out while the slice is still writing it back,
+       line B is requested three cycles later, and the slice's late
+       acknowledge for A two cycles after that completes B, which is still
+       valid and read in the cache.
+     - High
+     - Every request carries the line's table index as a tag, echoed with the
+       acknowledge. An acknowledge that matches no outstanding request is
+       ignored and counted, and the specification states that a request can
+       be withdrawn at its timeout.
+     - ``make test-errlog_review``: ``late_acknowledge``
+   * - EL-2
+     - An uncorrectable tag report marks line L pending while the retire unit
+       waits on a slow eviction of line K. The machine check warm-resets the
+       logger, which clears the tracker and L's candidate, so L is never
+       retired and is allocated again.
+     - High
+     - The tracker and an insert stage that never waits for the slice are
+       sticky, so a candidate reaches the sticky table in a fixed number of
+       cycles. Evictions are owed bits per table entry, served by a request
+       machine that the warm reset clears.
+     - ``make test-errlog_review``: ``warm_reset_keeps_candidates``
+   * - EL-3
+     - A hot line at a full table is refused, freed, allocated again at its
+       next report and refused again, filling the log with allocation and
+       refusal events. The same loop runs for a line over the way cap and a
+       line whose eviction timed out. With a long leak period and every
+       tracker entry at a count of 2, a new hot line is untracked and logged
+       at every report.
+     - High
+     - A refused or already-retired line is parked in its entry and counts
+       without candidates or events until a remove or a write of the way cap
+       or the threshold. A full tracker replaces its lowest counting entry,
+       and an untracked report is logged only when its line differs from the
+       last untracked line logged.
+     - ``make test-errlog_review``: ``full_table_hot_line``,
+       ``way_cap_hot_line``, ``timed_out_line_reported``,
+       ``full_tracker_new_hot_line``
+   * - EL-4
+     - Both ports report distinct lines every cycle, so each queue fills. An
+       uncorrectable tag report is then counted and lost, and the first-error
+       registers, fed only by tracker events, never see it, so firmware finds
+       an uncorrectable count and no address after the machine check.
+     - High
+     - The first-error registers and ``fatal_o`` are fed from the ports'
+       input registers, before any merge or loss, and an uncorrectable report
+       at a full queue displaces the newest correctable entry, whose repeat
+       count goes to the lost counter.
+     - ``make test-errlog_review``: ``uncorrectable_at_full_queue``
+   * - EL-5
+     - A warm reset clears queued reports that the sticky counters already
+       counted, so they are neither merged, processed nor lost. A 32-bit
+       counter saturates after about 7 s at full rate, after which no report
+       is counted.
+     - Medium
+     - At the warm reset's first edge the held reports are added to the
+       port's lost counter, which the synchronized warm reset makes safe. The
+       counters are 48 bits with a sticky saturated bit, and conservation is
+       stated up to saturation.
+     - ``make test-errlog_review``: ``warm_reset_conservation``;
+       ``make test-errlog_sat`` at a counter width of 8; the full-rate run
+       over 100,000 cycles is ``make test-errlog_long``
