@@ -21,8 +21,9 @@ relocate  updates the line numbers of rows whose line was moved by an edit.
           once in the file, by run as well.
 apply     writes a copy of rtl/ with one row applied, for an equivalence proof.
 
---table picks the memory BISR's table (mutants.tsv) or the logic test
-subsystem's (mutants_lbist.tsv); each has its own units.
+--table picks the memory BISR's table (mutants.tsv), the logic test
+subsystem's (mutants_lbist.tsv) or the error logger's (mutants_errlog.tsv);
+each has its own units.
 """
 
 import argparse
@@ -42,6 +43,7 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLES = {
     "bisr": Path(__file__).resolve().parent / "mutants.tsv",
     "lbist": Path(__file__).resolve().parent / "mutants_lbist.tsv",
+    "errlog": Path(__file__).resolve().parent / "mutants_errlog.tsv",
 }
 TABLE = TABLES["bisr"]
 FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "suite", "test", "waiver"]
@@ -97,6 +99,15 @@ LBIST_UNITS = {
     "lb_compact": ("bgw_lb_compact", "lb_scan_unit", ""),
 }
 
+# Units of the error logger, with the suite of each
+ERRLOG_UNITS = {
+    "el_ingress": ("bgw_el_ingress", "errlog_top", ""),
+    "el_track": ("bgw_el_track", "el_track_unit", ""),
+    "el_retire": ("bgw_el_retire", "el_retire_unit", ""),
+    "el_log": ("bgw_el_log", "errlog_top", ""),
+    "el_regs": ("bgw_el_regs", "errlog_top", ""),
+}
+
 
 def unit_of(path):
     for unit, (pattern, _, _) in UNITS.items():
@@ -127,7 +138,7 @@ def candidate_lines():
             # Reset values and loop headers are left out
             opened = len(re.findall(r"\bbegin\b", code))
             closed = len(re.findall(r"\bend\b", code))
-            if reset_depth is None and re.search(r"if\s*\(\s*!\s*rst_n\w*\s*\)", code):
+            if reset_depth is None and re.search(r"if\s*\(\s*!\s*(rst|por|warm)_n\w*\s*\)", code):
                 reset_depth = depth
             depth += opened - closed
             if reset_depth is not None:
@@ -397,6 +408,8 @@ def main():
     TABLE = TABLES[args.table]
     if args.table == "lbist":
         UNITS = LBIST_UNITS
+    elif args.table == "errlog":
+        UNITS = ERRLOG_UNITS
     if args.command == "draw":
         if args.per_unit and not args.units:
             parser.error("--per-unit needs --units")
