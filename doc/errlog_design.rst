@@ -117,3 +117,21 @@ The register file drives the configuration from registers, so every write
 takes effect at its performing edge. ``leak_restart_o`` and ``unpark_o``
 pulse in the cycle that ends at that edge. ``inject_valid_o`` is high from the
 cycle after an ``INJECT1`` write's performing edge until ``inject_take_i``.
+
+3 Unit sections
+===============
+
+Each unit is described in a section of its own under ``doc/errlog/``, listed
+below with the modules it contains. The RAM wrapper ``bgw_ram_1r1w`` is
+described with the log, and ``bgw_warm_sync`` with the resets above.
+
+=======================  ============================================  ======================
+Unit                     Modules                                       Section
+=======================  ============================================  ======================
+Ingress                  ``bgw_el_ingress``                            ``doc/errlog/ingress.rst``
+Tracker                  ``bgw_el_track``, ``bgw_el_track_match``      ``doc/errlog/track.rst``
+Retire unit              ``bgw_el_retire``, ``bgw_el_retire_req``      ``doc/errlog/retire.rst``
+Log                      ``bgw_el_log``, ``bgw_ram_1r1w``              ``doc/errlog/log.rst``
+Register file            ``bgw_el_regs``, ``bgw_el_regs_read``         ``doc/errlog/regs.rst``
+=======================  ============================================  ======================
+

@@ -375,7 +375,10 @@ A request that has been high for ``TIMEOUT`` cycles without an acknowledge is
 withdrawn: ``retire_req_o`` falls at the edge that ends its ``TIMEOUT``-th
 cycle, the owed bit clears, the entry is marked unacknowledged, a ``TIMEOUT``
 event is logged and ``IRQ_STATUS.TIMEOUT`` is set. An acknowledge in the last
-cycle of the request completes it normally. The line stays retired.
+cycle of the request completes it normally. The line stays retired. A write of
+``TIMEOUT`` applies at once, also to a request that is up: it is withdrawn at
+the edge that ends its cycle number ``TIMEOUT`` as newly written, or at the
+next edge if it has already been high that long.
 
 6.3 Lookup
 ----------
