@@ -286,31 +286,37 @@ its RTL. Slacks are in picoseconds.
 |---|---|---|---|---|---|---|---|
 | `bgw_march` | 1,152 | 136.6 | 79.2 | 17.0 | 216.8 | 33.2 | yes |
 | `bgw_tap` | 993 | 147.4 | 90.7 | 22.8 | 203.0 | 19.5 | yes |
-| `bgw_regs` | 4,490 | 645.9 | 53.5 | 24.9 | 200.2 | 32.7 | yes |
+| `bgw_regs` with the shared port | 4,486 | 645.1 | 52.4 | 23.8 | 198.2 | 30.2 | yes |
 | `bgw_repair` with the image RAM macro | 5,978 | 2,222.9 | 57.0 | 24.4 | 212.6 | 19.8 | yes |
-| `bgw_collar`, data, depth 3 | 3,817 | 501.8 | 84.4 | 31.0 | 215.6 | 26.4 | yes |
-| `bgw_collar`, tag, depth 3 | 2,437 | 354.5 | 96.2 | 42.6 | 224.3 | 26.7 | yes |
+| `bgw_collar`, data, depth 3 | 3,828 | 501.9 | 88.0 | 23.9 | 216.9 | 27.0 | yes |
+| `bgw_collar`, tag, depth 3 | 2,420 | 351.2 | 95.6 | 26.1 | 223.9 | 26.5 | yes |
 | `bgw_collect`, one of eight | 18,367 | 2,409.3 | 20.3 | 57.0 | 199.9 | 36.3 | yes |
 | `bgw_analyze`, one of eight | 46,960 | 6,237.3 | 31.7 | 48.4 | 204.9 | 29.0 | yes |
 
-The rows of `bgw_regs`, `bgw_repair` and `bgw_collect` were laid out again
-after the spares handshake between collection and the repair unit became
-registered, and the others are from the release's run. The register file was
-laid out before it took the shared port module `bgw_reg_port`. `make
-prove-reg-port` proves the register file with the port equal to that revision
-at every output from reset, and it was not laid out again.
+The rows of `bgw_regs`, `bgw_tap` and both collars are from layouts of this
+revision (`make pnr-regs`, `pnr-tap`, `pnr-collar_data` and
+`pnr-collar_tag`), because their RTL changed after their last layout. The
+register file took the shared port module `bgw_reg_port`, the TAP's
+synchronizers gained an option without reset that the TAP does not use, and
+the collars' background function was rewritten with the same values. The
+TAP's row did not move. The rows of `bgw_repair` and `bgw_collect` are from
+their layouts after the spares handshake between collection and the repair
+unit became registered, and those of `bgw_march` and `bgw_analyze` from the
+release's run. Since those layouts, only package functions that these units
+do not call have changed.
 
 Synthesis of the whole top with the ASAP7 slow-corner RVT libraries at 600 MHz
-(`make synth-top`) gives 466,710 cells, 66,919 of them registers, and meets
-1,667 ps with 11 ps to spare by the synthesis tool's estimate with wires,
+(`make synth-top`) gives 463,787 cells, 66,919 of them registers, and meets
+1,667 ps with 4 ps to spare by the synthesis tool's estimate with wires,
 clock tree and port buffers. Its worst path runs in collection (`lookup_row_q`
-to `b_row_count_q`). This run, like the layouts, predates the shared register
-port.
+to `b_io_count_q`). This run is of the RTL of this revision, shared register
+port included.
 
 The equivalence checker and the gate-level runs give the results below. They
 were run on release 1.0's RTL and not again after the spares handshake
-changed, except the routed-netlist proofs of `bgw_collect`, `bgw_repair` and
-`bgw_regs`, which their new layouts repeated.
+changed, except the routed-netlist proofs of `bgw_collect` and `bgw_repair`,
+which their layouts after that change repeated, and those of `bgw_regs`,
+`bgw_tap` and both collars, which their layouts of this revision repeated.
 
 | Check | Target | Result |
 |---|---|---|
@@ -363,8 +369,8 @@ Each open point is listed with its reason.
 | APB transfer across a core reset | A transfer that is open when a core reset ends is performed after the reset. The specification states this. |
 | Random start state and X checks | The random start runs the design in two states, so an X inside it reads as 0 and the design's X assertions cannot fail in the RTL suites. Only the first test of a suite starts from the draw. The four-state start from X is checked on the netlist (`make gate-top`). |
 | TAP domain in slice tests without TCK | A reset takes effect at a clock edge from the random start, and slice tests that keep TCK still leave the TAP domain unreset. The core side then answers a random pending request with an error and performs nothing. |
-| Paths between units | The layout is unit by unit, so the paths between units are timed only by `make synth-top` (+11 ps by the synthesis estimate). The same netlist timed with ideal clocks before repair shows -494 ps in the analyzer's search node (release 1.0's netlist showed -404 ps); the change was not looked into. The spares handshake is registered on both sides, so no link budget of the layout SDC crosses more than one unit, and collection's worst layout path is now its bank state to `idle_free_o` (+20.3 ps at WC). |
-| Scheduler time base | `bgw_regs` alone meets 1,667 ps by the synthesis estimate with 2 to 20 ps to spare, and misses by 26 to 117 ps with ideal clocks before repair, on the cycle-count subtraction of `bgw_sched_track`. It routes with +50 ps. |
+| Paths between units | The layout is unit by unit, so the paths between units are timed only by `make synth-top` (+4 ps by the synthesis estimate). The same netlist timed with ideal clocks before repair shows -443.5 ps in collection (`open_read_q` to `child_valid_q`). The run before the shared register port showed -494 ps in the analyzer's search node, and release 1.0's netlist -404 ps. The change was not looked into. The spares handshake is registered on both sides, so no link budget of the layout SDC crosses more than one unit, and collection's worst layout path is now its bank state to `idle_free_o` (+20.3 ps at WC). |
+| Scheduler time base | `bgw_regs` alone meets 1,667 ps by the synthesis estimate with 2 to 20 ps to spare, and misses by 26 to 117 ps with ideal clocks before repair, on the cycle-count subtraction of `bgw_sched_track` (`make synth-units`, not run again with the shared port). With the shared port the layout's own synthesis estimates +3 ps on the same path, and the unit routes with +52.4 ps (`make pnr-regs`). |
 | Formal size | The proofs run at Rs = Cs = 2 with collection's inputs cut to 4-bit rows and 3-bit I/Os. The analyzer's optimality, the alignment of reports to operations and a reset after the first cycle are left to simulation. |
 | Gate level | The gate-level run covers one data group. The tag group, TAP access beyond the reset check, fuse programming, boot and abort were not run on the netlist. The long run is driven from a script, because the simulator with cocotb ran the netlist at about 1.4 cycles a second. The whole top netlist is not proved equal as one piece: each unit is, and the top with collection and analysis as black boxes. |
 | Functional traffic | The traffic runs only in the `func` suites, because it made the other slice suites 40 to 70% slower. Macros with injected faults get no traffic. |
