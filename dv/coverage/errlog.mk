@@ -134,3 +134,21 @@ coverage-errlog:
 	$(PYTHON) dv/coverage/errlog_report.py report $(EL_COV_DIR)/merged.dat || status=1; \
 	echo "wall time: $$(( $$(date +%s) - $$(cat $(EL_COV_DIR)/start.time) )) s"; \
 	exit $$status
+
+# -----------------------------------------------------------------------------
+# Mutants of the logger's units, one make target a row
+# -----------------------------------------------------------------------------
+MUTANT_UNITS_ERRLOG ?= el_ingress el_track el_retire el_log el_regs
+MUTANT_ROWS_ERRLOG   = $(shell awk -F'\t' 'NR > 1 && index(" $(MUTANT_UNITS_ERRLOG) ", " " $$2 " ") { print $$1 }' dv/mutants/mutants_errlog.tsv)
+
+ERRLOG_MUTANT_TARGETS := mutants-errlog
+
+.PHONY: mutants-errlog
+
+mutants-errlog:
+	-@$(MAKE) --no-print-directory -k $(par_jobs) $(addprefix mutant-errlog-,$(MUTANT_ROWS_ERRLOG))
+	@$(PYTHON) dv/mutants/mutants.py --table errlog summary --units $(MUTANT_UNITS_ERRLOG)
+
+mutant-errlog-%:
+	@$(PYTHON) dv/mutants/mutants.py --table errlog run --jobs 1 --limit $(MUTANT_LIMIT) \
+	  --units $(MUTANT_UNITS_ERRLOG) --only $*
