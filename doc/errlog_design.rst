@@ -135,3 +135,98 @@ Log                      ``bgw_el_log``, ``bgw_ram_1r1w``              ``doc/err
 Register file            ``bgw_el_regs``, ``bgw_el_regs_read``         ``doc/errlog/regs.rst``
 =======================  ============================================  ======================
 
+
+4 Test plan and cover points
+============================
+
+4.1 Testbench and coverage
+--------------------------
+
+The top-level suites run ``bgw_errlog_top`` in the harness ``tb_errlog`` and
+compare every output and every register read in every cycle with the cycle
+model of the interface specification. The unit suites check the tracker and
+the retire unit against reference models of their own at two entry counts.
+The invariants of ``dv/tb/bgw_el_props.sv`` are bound into the top in every
+top-level suite run by the simulator.
+
+``make coverage-errlog`` runs every CI suite of the logger again on Verilator
+models with line, branch and cover-point coverage. It fails when a file of
+``rtl/bgw_errlog.f`` is under 90% of its lines or of its branches, when a
+cover point of the test plan or of a unit is not hit, or when a suite fails.
+The package and the top give Verilator no line point and are listed as such.
+No point is excluded (``dv/coverage/errlog_exclusions.txt`` is empty). The
+invariants file is left out of the Verilator models, because Verilator
+misreads the local variable of its lookup property.
+
+4.2 Cover points
+----------------
+
+The cover points of the test plan are bound into the top
+(``dv/tb/bgw_cover_errlog.sv``). They are listed below with one test of the
+CI suites that hits each, found by running every test alone with coverage.
+
+========================  ======================================================  ==========================================
+Point                     What it shows                                           Test (suite)
+========================  ======================================================  ==========================================
+``c_merge``               A report merged into the newest queue entry             ``uncorrectable_at_full_queue`` (review)
+``c_full_ce_lost``        A correctable report lost at a full queue               ``queue_full_loss`` (corner)
+``c_ue_displace``         An uncorrectable report displacing a correctable entry  ``uncorrectable_at_full_queue`` (review)
+``c_full_ue_lost``        An uncorrectable report lost at a queue of 8 of them    ``tracker_all_pending`` (corner)
+``c_warm_loss``           Held reports added to ``LOST`` at ``W0``                ``report_before_warm_reset`` (corner)
+``c_saturate``            A port counter saturating                               ``counters_saturate`` (sat)
+``c_hit_correctable``     Tracker hit by a correctable report                     ``tick_and_report`` (corner)
+``c_hit_uncorrectable``   Tracker hit by an uncorrectable report                  ``warm_reset_in_traffic`` (reset)
+``c_alloc_free``          Allocation of a free entry                              ``latency_figures`` (top)
+``c_replace_counting``    Replacement of a counting entry                         ``full_tracker_new_hot_line`` (review)
+``c_replace_parked``      Replacement of a parked entry                           ``random_walk_11`` (random)
+``c_untracked``           A report untracked, every entry pending                 ``tracker_all_pending`` (corner)
+``c_untracked_repeat``    An untracked report on the last untracked line          ``random_walk_11`` (random)
+``c_leak_hit``            A leak tick and a report on one entry at one edge       ``tick_and_report`` (corner)
+``c_park``                A candidate's entry parked (duplicate or refused)       ``fatal_clear_at_report`` (corner)
+``c_unpark``              Parked entries returned to counting                     ``threshold_write_unparks`` (corner)
+``c_insert_written``      Insert outcome: line written                            ``latency_figures`` (top)
+``c_insert_present``      Insert outcome: line already present                    ``commands_and_injection`` (top)
+``c_insert_full``         Insert outcome: table full                              ``full_table_hot_line`` (review)
+``c_insert_way_cap``      Insert outcome: way cap                                 ``commands_and_injection`` (top)
+``c_remove_outstanding``  Remove of the line whose request is outstanding         ``remove_outstanding`` (corner)
+``c_remove_idle``         Remove of a line without an outstanding request         ``commands_and_injection`` (top)
+``c_remove_not_found``    Remove of a line not in the table                       ``commands_and_injection`` (top)
+``c_ack``                 Acknowledge taken                                       ``latency_figures`` (top)
+``c_ack_last_cycle``      Acknowledge in the request's last cycle                 ``ack_at_timeout`` (corner)
+``c_timeout``             Request withdrawn at its timeout                        ``timed_out_line_reported`` (review)
+``c_stale_ack``           Acknowledge not taken                                   ``remove_outstanding`` (corner)
+``c_log_full_drop``       Event dropped at a full log                             ``log_full_drop`` (corner)
+``c_stage_drop``          Event dropped at a full staging queue                   ``tracker_all_pending`` (corner)
+``c_pop_at_write``        Pop at the edge an event is written                     ``pop_at_write_edge`` (corner)
+``c_first_both_ports``    Both ports offering one severity to an empty register   ``inject_and_report`` (corner)
+``c_first_later``         A report at a valid first-error register (overflow)     ``tick_and_report`` (corner)
+``c_err_unmapped``        ``PSLVERR``: address not in the map                     ``register_access`` (top)
+``c_err_read_only``       ``PSLVERR``: write of a read-only register              ``register_access`` (top)
+``c_err_strobe``          ``PSLVERR``: write strobes other than ``4'hF``          ``register_access`` (top)
+``c_err_threshold_zero``  ``PSLVERR``: ``THRESHOLD`` of zero                      ``register_access`` (top)
+``c_err_way_cap_zero``    ``PSLVERR``: ``WAY_CAP`` of zero                        ``register_access`` (top)
+``c_err_timeout_zero``    ``PSLVERR``: ``TIMEOUT`` of zero                        ``register_access`` (top)
+``c_err_cmd_op3``         ``PSLVERR``: ``CMD`` operation 3                        ``register_access`` (top)
+``c_err_cmd_busy``        ``PSLVERR``: ``CMD`` write while ``BUSY``               ``register_access`` (top)
+``c_err_inject_busy``     ``PSLVERR``: ``INJECT1`` write while ``INJECT_BUSY``    ``inject_write_while_busy`` (cov)
+``c_warm_candidate``      Warm reset with a candidate pending                     ``warm_reset_keeps_candidates`` (review)
+``c_warm_request``        Warm reset with a request outstanding                   ``warm_reset_during_request`` (corner)
+========================  ======================================================  ==========================================
+
+An ``INJECT1`` write can meet ``INJECT_BUSY`` only when the injection waits
+for three picks, after an injection that was taken alone and with a report at
+both ports. The suite ``errlog_cov`` builds that case. It also holds a
+transfer whose performing edge would be ``W0`` and the read of ``TIME_HI``
+from the snapshot across a carry into bit 32, for which the test loads the
+time base by a deposit into the design and the same value into the model.
+The suite ``errlog_cov_sat`` reads a counter's high word from the snapshot
+after the counter saturated between the two reads.
+
+4.3 Mutants
+-----------
+
+The logger's mutant table (``dv/mutants/mutants_errlog.tsv``) holds 30
+deliberate test bugs, one-line changes drawn by the mutant script with seed
+``errlog`` from the five units, 15 of them on control lines. Each row names
+the shortest test found to kill it, and ``make mutants-errlog`` applies every
+row to a copy of the RTL and runs that test. None is waived.
