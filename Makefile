@@ -148,13 +148,14 @@ regress:
 	@$(PYTHON) dv/check_results.py $(foreach s,$(REGRESS_SUITES),$(BUILD)/$(s)/results.xml)
 
 # -----------------------------------------------------------------------------
-# Self-checks of the logic test subsystem's reference model
+# Self-checks of the reference models
 # -----------------------------------------------------------------------------
 .PHONY: model-check
 
 # The committed phase-shifter table must be the generator's, with its checks
 model-check:
 	$(PYTHON) dv/model/lbist_model.py check
+	$(PYTHON) dv/model/errlog_model.py check
 	$(PYTHON) rtl/gen/bgw_lb_pshift_gen.py --check --sv rtl/bgw_lb_pshift_pkg.sv \
 	  --rst doc/lbist/phase_shifter.rst
 
