@@ -324,7 +324,10 @@ the entry last held.
 The insert stage serves one command at a time: a tracker candidate, or a
 software insert, insert with eviction, or remove (``CMD``). When idle it takes
 the one that arrived first, the tracker's at a tie. A software command arrives
-at its ``CMD`` write's performing edge. A command taken at edge ``t`` gives
+at its ``CMD`` write's performing edge. A tracker candidate arrives at the
+edge at which it becomes pending, or, when another candidate is in the insert
+stage then, at that candidate's result edge, because the tracker offers one
+candidate at a time. A command taken at edge ``t`` gives
 its result at edge ``t + 3``, where the table is written, and the stage can
 take the next command at edge ``t + 4``. The stage never waits for the slice.
 

@@ -224,7 +224,9 @@ async def command_candidate_offsets(env):
             env.report_at(0, Report(0, base, 0), start)
             env.post(1, "CMD", cmd_word((base + 1, 1), OP_INSERT), at=start + 4 + delta)
             await settled(env)
-            first = lines + int(busy) + int(delta >= 0)
+            # Behind a busy stage the candidate arrives at the result edge of
+            # the one before it, one edge after it became pending here
+            first = lines + int(busy) + int(delta >= int(busy))
             if (await env.read("CMD_STATUS") >> 8) & 0x3F != first:
                 wrong.append((busy, delta))
             lines += 2 + int(busy)
