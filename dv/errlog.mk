@@ -33,6 +33,15 @@ $(foreach f,$(sort $(wildcard dv/suites_errlog_*.mk)),$(eval include $(f)))
 
 test-errlog:
 	@rm -f $(foreach s,$(ERRLOG_SUITES),$(BUILD)/$(s)/results.xml)
-	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-,$(ERRLOG_SUITES))
+	-@$(MAKE) --no-print-directory -k $(par_jobs) $(addprefix test-,$(ERRLOG_SUITES))
 	@echo "summary of $(words $(ERRLOG_SUITES)) error logger suites:"
 	@$(PYTHON) dv/check_results.py $(foreach s,$(ERRLOG_SUITES),$(BUILD)/$(s)/results.xml)
+
+# -----------------------------------------------------------------------------
+# Shares of make ci
+# -----------------------------------------------------------------------------
+# Lint, elaboration and the proofs join the checks phase, the suites, mutants
+# and coverage the simulations phase. Every suite but the long runs of
+# make regress is in CI.
+ERRLOG_CI_CHECKS  = lint-errlog elab-errlog $(ERRLOG_FORMAL_TARGETS)
+ERRLOG_CI_TARGETS = test-errlog $(ERRLOG_MUTANT_TARGETS) $(ERRLOG_COV_TARGETS)
