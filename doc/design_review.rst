@@ -136,7 +136,7 @@ The cases of the second review are listed below.
      - High
      - The marker carries an abort flag in the request and the report, and
        only a bank closed by a flagged marker is discarded.
-     - ``make test-review_d3``: four abort placements around a group boundary; ``abort_before_last_op`` fails, see the README's known issues
+     - ``make test-review_d3``: four abort placements around a group boundary, of which CI runs ``abort_before_last_op``
    * - SR-5
      - A reset during a single-word entry write left a valid entry for a
        wrong row.

@@ -41,7 +41,8 @@ CI_UNIT_SUITES := \
 # SR-2                                      ci_tap_reset      test_done_rule_and_pending_reset
 # SR-3                                      ci_tap_reset      test_tap_reset_alone
 # DR-1, DR-2, DR-5, analysis                analyze (unit)    search_cap_maps, bank_switch, abort_marker
-# DR-7, boot sequence, soft repair, retest  regs_unit (unit)  test_boot and the scheduler tests
+# DR-7, boot sequence                      regs_unit (unit)  test_boot
+# Soft repair with retest                   regs_unit (unit)  test_run_retest
 # Logic test subsystem
 # LBIST run length, LR-4                    ci_lbist_run      quiesce_latency_cycles
 # LFSR and phase shifter                    ci_lbist_run      good_slice_seeds

@@ -147,7 +147,8 @@ coverage models and their compiles, the proofs and the mutant rows are each
 one job of that make, and every simulator run uses one thread. A phase that
 runs past its limit is stopped and fails CI with a message that names it.
 The limits are a fixed part and a CPU time shared by the cores
-(`dv/ci_suites.mk`), so they follow the job count.
+(`dv/ci_suites.mk`), so they follow the job count: 1,050 s for the checks
+and 6,000 s for the simulations on 2 cores, 487 s and 1,950 s on 8.
 
 The first phase runs the checks:
 
@@ -173,7 +174,8 @@ The second phase runs the simulations:
   `dv/mutants/mutants.tsv` (memory BISR) and `dv/mutants/mutants_lbist.tsv`
   (logic test subsystem), 30 and 36 rows, every one applied to a copy of the
   RTL and run against the test of its row, the shortest test that kills it.
-  The rows waived as equivalent name no test and run their whole suite;
+  The rows waived as equivalent name no test and run their whole suite. A
+  row that runs past 900 s (`MUTANT_LIMIT`) fails the target;
 - `make coverage` and `make coverage-lbist`: line and branch coverage under
   Verilator, with the cover points of the test plans (`doc/design.rst` and
   `doc/lbist_design.rst`, section 4);
@@ -191,7 +193,9 @@ figure that carries over.
 
 | Cores | Command | Wall time | CPU time (user + sys) |
 |---|---|---|---|
-@@CI_ROWS@@
+| 2 (cores 6 and 7) | `git clone REPO ci && cd ci && HOME=$(mktemp -d) CI=true /usr/bin/time -v taskset -c 6,7 bash .ci/run` | 56 min 57 s (checks 447 s, simulations 2,964 s) | 82 min 54 s (4,828 s user, 146 s sys) |
+| 8 | not measured in full, estimated from the CPU time and the longest jobs | about 15 min | about 83 min |
+
 
 Outside CI run `make synth` (synthesis of the top, the units and the collars),
 `make synth-lbist` (synthesis of the logic test subsystem), `make pnr` (layout
@@ -223,7 +227,8 @@ The test suites give the figures below, on the RTL of this revision.
 
 | Figure | Target | Result |
 |---|---|---|
-| Tests of the memory BISR | `make test` (suites of `dv/suites.mk`) | 238 passed, 0 failed, 36 suites, in the full CI run of this revision |
+| Tests of CI, both tops | `make test` (`dv/ci_suites.mk`) | 223 passed, 0 failed, 35 suites: the 24 unit suites of both tops (194 tests) and 11 CI suites, 14 tests on the slice and 15 on the logic test harness |
+| Tests of the memory BISR | `make regress` (suites of `dv/suites.mk`) | 238 passed, 0 failed, 36 suites, in one `make regress` of this revision (419 tests of both tops in 1 h 26 min 33 s on 4 cores shared with other runs, 173 CPU minutes) |
 | March C- cycles, data group | `make test-slice_d1`, `test-slice_d3` | 10,247 at depth 1, 10,251 at depth 3 (10 x 1,024 + L) |
 | March C- cycles, tag group | `make test-slice_d1`, `test-slice_d3` | 20,487 at depth 1, 20,491 at depth 3 (10 x 2,048 + L) |
 | 14N and programmed algorithms | `make test-slice_d1`, `test-slice_d3` | CYCLES equal to ops + L on the data and the tag group |
@@ -236,7 +241,7 @@ The test suites give the figures below, on the RTL of this revision.
 | Search stopped at a cap of 12 cycles, 400 maps, seed 1 | `make test-analyze_cap` | 148 capped (17 with a repair, 131 irreparable), every repair sound by the exhaustive solver |
 | Abort placements against the run model | `make test-abort_d1`, `test-abort_d3` | 26 at each depth, all pass |
 | Functional reads checked under traffic | `make test-func_d1`, `test-func_d3` and their `_repair` suites | 1.1 to 2.5 million a test, no mismatch, hold window exact on all 136 macros |
-| Mutants (deliberate test bugs) of the memory BISR | `make mutants-bisr` | 29 killed, 1 waived as equivalent with its proof (`dv/mutants/mutants.tsv`), in the full CI run of this revision |
+| Mutants (deliberate test bugs) of the memory BISR | `make mutants-bisr` | 29 killed, 1 waived as equivalent with its proof (`dv/mutants/mutants.tsv`), each row against the shortest test that kills it, in the CI run of this revision |
 | CI run from a clean clone with an empty HOME | `.ci/run` | passed in 3,452 s (57 min 32 s) on this 8-core machine, with layout and mutant runs outside CI sharing it for part of the time (aim 30 min, see the known issues) |
 
 Coverage of the unit suites under Verilator (`make coverage`) gives the
@@ -326,7 +331,7 @@ from the reference model `dv/model/lbist_model.py` and the GF(2) encoder
 
 | Figure | Target | Result |
 |---|---|---|
-| Tests of the subsystem | `make test` (suites of `dv/suites_lbist_*.mk`) | 181 passed, 0 failed, 43 suites, in the full CI run of this revision |
+| Tests of the subsystem | `make regress` (suites of `dv/suites_lbist_*.mk`) | 181 passed, 0 failed, 43 suites, in the same `make regress` |
 | Run length against `4 + P(SD + 2G + K) + SD + 2`, quiesce latencies 3 and 200, dividers 1 and 4, two shift lengths | `make test-lbist_run_quiesce` | `CYCLES` exact in every case |
 | Dividers 1, 2, 4 and 8, `K` of 1 to 4, `G` of 2 and 15 | `make test-lbist_run_good` | signature, `PASS`, `PATTERNS_DONE` and `CYCLES` equal to the model |
 | Pulse and scan-enable schedule, edge by edge | `make test-lbist_run_edges` | equal to the specification's run sequence |
@@ -336,7 +341,7 @@ from the reference model `dv/model/lbist_model.py` and the GF(2) encoder
 | Encoding rate at 80% of the injected variables, 256 chains of the pattern's length | `make encode-rate` | 499 of 500 (99.8%) at 32, 50 of 50 at 1,024 (target 99%) |
 | Encoded patterns on the RTL, unload at `tester_so_o`, bypass with a broken chain | `make test-lbist_tester_modes`, `test-lbist_tester_faults` | chain contents equal to the care bits, channels equal to the model, break located |
 | Clock monitor on `scan_clk_o` | every test of `tb_lbist` | no pulse or gap shorter than half a period of its source |
-| Mutants (deliberate test bugs) | `make mutants-lbist` | 33 killed, 3 proved equivalent with eqy (`make prove-lbist-mutants`), 0 waived, 36 rows |
+| Mutants (deliberate test bugs) | `make mutants-lbist` | 33 killed, 3 proved equivalent with eqy (`make prove-lbist-mutants`), 0 waived, 36 rows, each killed row against the shortest test that kills it |
 | Formal proofs, sequencer | `make formal-lbist` | 15 properties proved by k-induction (depth 4) at S up to 3, P up to 3, every D, K and G, Q up to 15 |
 | Formal proofs, clock controller | `make formal-lbist` | 15 properties proved (abc pdr) |
 | Line and branch coverage under Verilator | `make coverage-lbist` | 100% of lines and branches in every file of the subsystem that has any, `bgw_reg_port.sv` included with its later-read conditions excluded because they are constant in this instance, 98 of 98 cover points |
@@ -352,7 +357,7 @@ Each open point is listed with its reason.
 | Issue | Reason and state |
 |---|---|
 | Coverage of the slice | The top scope of the coverage run (`make coverage-top`) is not met and stays outside CI, where `make coverage` measures the unit scope. The Verilator slice model of `make coverage-top` places collars on groups 0 to 4 only, because Verilator writes separate code for each of the 136 collars (about 730 MB of C++) and the whole slice ran at below 20 cycles a second. Its suites (`tap_tb`, `tap_reset_tb`, `repair_err_tb`, `review_d1`) test groups 0 to 4 only. With -O1 the model took 1,205 s to build on a loaded machine and ran at about 150 to 200 cycles a second, and `cov-tap_reset_tb` alone took 1,831 s. `make coverage-top` at `COV_JOBS=3` took 41 min 49 s with the model already built, far above the 10 minutes that the CI time allows it. Over that run and `cov-repair_err_tb`, `bgw_tap.sv` and `bgw_rst_sync.sv` reached 100% of lines and branches, but `c_tap_logic_reset_pending`, `c_tap_after_tap_reset` and `c_tap_reset_core_access` were not hit, and `bgw_pkg.sv` stayed under both targets because Verilator counted no arm of `bg_bit`, whose arms returned from inside the case. The function now assigns in its arms and returns once, and `make coverage` measures `bgw_pkg.sv` at 100%, but `make coverage-top` was not run again. `make coverage-top` therefore failed when it was last run. `make coverage-slice` (every suite of the memory BISR, collars on every group) has not been run. This was the second attempt at the slice's coverage. |
-| CI time | The 30-minute aim is missed. It was missed after two attempts before this revision, with CI split into two phases (proofs, lint and checks first, then the simulations), and the slice suites come to about 180 CPU minutes and the memory BISR's mutants to about 60, so 30 minutes on 8 cores needs fewer or faster slice simulations. The last full `.ci/run` of this revision from a clean clone with an empty HOME passed in 3,452 s (57 min 32 s), with layout, gate-level and mutant runs outside CI sharing the machine for part of that time. The run before it failed after 3,791 s, because mutant M04 made the TAP suite poll until the mutant runner's 3,600 s limit; each TAP test now has a watchdog in simulated time of about twice its own length, and M04 is killed by it (`make mutants-bisr`). |
+| CI time | The aims are met on 2 cores and expected on 8. `.ci/run` from a clean clone with an empty HOME, held to 2 cores, passed in 56 min 57 s with 82 min 54 s of CPU time, against the 90 minutes asked for (see Running). That was the second 2-core run of the present CI. The first, 35 min 7 s and 66 CPU minutes, failed on mutant M01, whose row named a test that had failed only after earlier tests of its suite, and ran no unit coverage, because that target named the shared Verilator runtime before the include that defines it. Both were fixed, and `make coverage` with the M01 row alone then passed in 799 s on 2 cores. Other engineers' simulations shared the machine during both runs, so their wall times are longer than on an idle machine. The 8-core figure was not measured in full. From the CPU time and the longest single jobs (the TAP reset suite of CI, about 10 minutes, and the analysis suite under coverage, about 8) an idle 8-core machine should take about 15 minutes, within the 30 asked for. Before this revision CI took 38 min 25 s and 284 CPU minutes on 8 cores. The error logger is not in CI yet. Its targets join the simulations phase through `ERRLOG_CI_TARGETS`, and this row and the table of Running are updated when they land. |
 | Soft repair without retest after an abort | A retest already prepared or running when the first ABORT is taken is aborted, so its soft repair is not retested. Retests owed but not prepared still run before BUSY falls. The macros show `ABORTED`. A second ABORT drops the retests still owed, except one that a merge still pending at that moment queues afterwards, which then runs. The specification states both. |
 | APB transfer across a core reset | A transfer that is open when a core reset ends is performed after the reset. The specification states this. |
 | Random start state and X checks | The random start runs the design in two states, so an X inside it reads as 0 and the design's X assertions cannot fail in the RTL suites. Only the first test of a suite starts from the draw. The four-state start from X is checked on the netlist (`make gate-top`). |
