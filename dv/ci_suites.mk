@@ -68,7 +68,8 @@ CI_UNIT_SUITES := \
 #   repair_fuse_tb repair_tb repair_err_tb repair_load_tb repair_boot_tb
 #   slice_boot slice_d3 slice_d1 tap_tb tap_reset_tb func_d3 func_d1
 #   func_d3_repair func_d1_repair abort_d1 abort_d3 collect_top corner_d1
-#   corner_d3 review_d3 and every lbist_* suite on tb_lbist
+#   corner_d3 review_d3 and every lbist_* suite on tb_lbist but those of
+#   CI_WHOLE_SUITES
 
 ci_empty  :=
 ci_space  := $(ci_empty) $(ci_empty)
@@ -120,9 +121,14 @@ $(eval $(call ci_lbist_suite,ci_lbist_reset,tb_lbist,test_lbist_ctl_reset,$(LBIS
 $(eval $(call ci_lbist_suite,ci_lbist_tester,tb_lbist,test_lbist_tester,$(TESTER_TB),\
   tester_mode_entry_and_exit compressed_encoded_patterns bypass_stream_and_broken_chain))
 
+# Short logic test suites that run whole: the core reset at random sub-cycle
+# offsets against the edge monitor, the tester-mode entry after an exit and the
+# cases the specification had left open, a few seconds each
+CI_WHOLE_SUITES := lbist_core_reset_run lbist_core_reset_tester lbist_mode_entry lbist_gaps
+
 # Suites of make test, the longest first, so that the parallel run ends sooner
-CI_TEST_TARGETS := $(addprefix test-,$(CI_SUITES) $(CI_UNIT_SUITES))
-CI_RESULTS      := $(foreach s,$(CI_SUITES) $(CI_UNIT_SUITES),$(BUILD)/$(s)/results.xml)
+CI_TEST_TARGETS := $(addprefix test-,$(CI_SUITES) $(CI_UNIT_SUITES) $(CI_WHOLE_SUITES))
+CI_RESULTS      := $(foreach s,$(CI_SUITES) $(CI_UNIT_SUITES) $(CI_WHOLE_SUITES),$(BUILD)/$(s)/results.xml)
 
 # -----------------------------------------------------------------------------
 # Phases of make ci and their limits
@@ -133,7 +139,7 @@ CI_RESULTS      := $(foreach s,$(CI_SUITES) $(CI_UNIT_SUITES),$(BUILD)/$(s)/resu
 ci_limit = $(shell echo $$(( $(1) + $(2) / $(JOBS) )))
 
 CI_CHECKS := lint elab model-check encode-rate \
-  $(addprefix formal-,$(FORMAL_NAMES) $(LBIST_FORMAL_NAMES))
+  $(addprefix formal-,$(FORMAL_NAMES) $(LBIST_FORMAL_NAMES)) $(ERRLOG_CI_CHECKS)
 CI_SIMULATIONS := test mutants coverage coverage-lbist $(ERRLOG_CI_TARGETS)
 
 CI_LIMIT_CHECKS      ?= $(call ci_limit,300,1500)
