@@ -339,8 +339,9 @@ from the reference model `dv/model/lbist_model.py` and the GF(2) encoder
 
 | Figure | Target | Result |
 |---|---|---|
-| Tests of the subsystem | `make test` (suites of `dv/suites_lbist_*.mk`) | 185 passed, 0 failed, 46 suites, each suite run on its own two at a time after the core reset and tester-entry changes (not a full CI run; the last full CI run, before them, gave 181 of 181 in 43 suites) |
-| Cases the specification had left open (`START` in the slice-reset window, `ABORT` at the slice reset's first edge, the MISR after a slice reset, `CLOCKING` and a scan-enable fall in a burst, a mode change in a burst, an exit with the tester clock running, a TAP reset after an access's issuing TCK edge) | `make test-lbist_gaps` | 8 of 8 against the model and the specification's decisions; the `bgw_top` TAP reset case is `test_tap_reset_after_issue` of `make test-tap_reset_tb`, 1 of 1 |
+| Tests of the subsystem | `make test-<suite>` for every suite of `dv/suites_lbist_*.mk`, the logic test part of `make regress` | 196 passed, 0 failed, 47 suites, each run on its own, one or two at a time, on the RTL of this revision |
+| Cases the specification had left open (`START` in the slice-reset window, `ABORT` at the slice reset's first edge, the MISR after a slice reset, `CLOCKING` and a scan-enable fall in a burst, a mode change in a burst, an exit with the tester clock running, a TAP reset after an access's issuing TCK edge) | `make test-lbist_gaps` | 8 of 8 against the model and the specification's decisions; the `bgw_top` TAP reset case is `test_tap_reset_after_issue` of `make test-tap_reset_tb`, 1 of 1 when it was added |
+| TAP reset at 13 placements against the TCK edges of a compressed mode write and of a TAP `START` | `make test-lbist_edges_tck_tap` | 2 of 2; in each test 7 placements fall before the first core edge after the issuing TCK edge and the access is withdrawn, and 6 fall after it and the access is performed at `w` |
 | Run length against `4 + P(SD + 2G + K) + SD + 2`, quiesce latencies 3 and 200, dividers 1 and 4, two shift lengths | `make test-lbist_run_quiesce` | `CYCLES` exact in every case |
 | Dividers 1, 2, 4 and 8, `K` of 1 to 4, `G` of 2 and 15 | `make test-lbist_run_good` | signature, `PASS`, `PATTERNS_DONE` and `CYCLES` equal to the model |
 | Pulse and scan-enable schedule, edge by edge | `make test-lbist_run_edges` | equal to the specification's run sequence |
@@ -353,14 +354,14 @@ from the reference model `dv/model/lbist_model.py` and the GF(2) encoder
 | Edge monitor of the clock controller | every test of `tb_lbist` | no change of a gate enable, the multiplexer select, the slice-side state or a strobe into it between two `clk_i` edges (a slice reset excepted), none of the tester gate's enable within 1 ns before a `test_clk_i` rise, and no `test_clk_i` rise while `rst_ni` is low in a tester mode |
 | Core resets at random sub-cycle offsets in every phase of a run, a tester shift and a capture burst | `make test-lbist_core_reset_run`, `test-lbist_core_reset_tester` | 34 run cases, 10 shift cases and 12 burst cases pass at seed 1 with no monitor error; on the RTL before the edge-synchronized core reset the run cases give 13 edge-monitor errors (the core gate's enable and the slice-side strobes changing at the fall of `rst_ni`) |
 | Tester mode entered one to four edges after an exit | `make test-lbist_mode_entry` | select and tester gate at the edges of section 6.5 for each gap; the clock controller before the hand-over change fails at a gap of one |
-| Mutants (deliberate test bugs) | `make mutants-lbist` | 33 killed, 3 proved equivalent with eqy (`make prove-lbist-mutants`), 0 waived, 36 rows, each killed row against the shortest test that kills it |
+| Mutants (deliberate test bugs) | `make mutants-lbist`, `make prove-lbist-mutants` | 33 killed, 3 (M19, M22, M23) survived and proved equivalent, 36 rows, each killed row against the shortest test that kills it (and, in an earlier run on the same RTL, against its whole suite, with the same outcome) |
 | Formal proofs, sequencer | `make formal-lbist` | 15 properties proved by k-induction (depth 4) at S up to 3, P up to 3, every D, K and G, Q up to 15 |
 | Formal proofs, clock controller | `make formal-lbist` | 15 properties proved (abc pdr) |
-| Line and branch coverage under Verilator | `make coverage-lbist` | Every file that `bgw_lbist_top` builds, the shared `bgw_tap.sv`, `bgw_tap_core.sv`, `bgw_sync.sv`, `bgw_rst_sync.sv` and `bgw_reg_port.sv` included, with 105 of 105 cover points (the subsystem's 98 and the 7 TAP points of `bgw_cover_tap.sv`). Lines and branches: 100% in each of the subsystem's own files, `bgw_reg_port.sv` (its later-read conditions excluded, constant in this instance), `bgw_sync.sv` (10 of 10, 2 of 2), `bgw_rst_sync.sv` (7 of 7, 2 of 2) and `bgw_tap.sv` (93 of 93, 92 of 92); `bgw_tap_core.sv` 65 of 69 lines (94.2%) and 34 of 36 branches (94.4%). The four lines missed in `bgw_tap_core.sv` (117, 118, 125, 126) take a new request that rises while the core still performs one that a TAP reset withdrew; the register port answers a TAP access within two core cycles in this instance, and a TAP reset with a new scan takes dozens of TCK cycles, so they cannot be reached here. With the new suite `lbist_gaps` and the three new TAP tests of `lbist_cov_resets`, measured by rerunning those two suites on the models of a full run and merging (the full run before them had every file but the two TAP files at 100%) |
-| Synthesis at 600 MHz, ASAP7 slow corner, ideal clocks | `make synth-lbist` | 6,503 cells, 1,194 registers, 897.8 um2; slack +32.9 ps on the core clock (sequencer pattern count), +452.4 ps on the scan clock in LBIST mode (LFSR to `chain_si_o`), +7,236 ps on the tester clock, +1,263 ps on the tester scan clock, +3,904 ps on TCK. Before the scan units took their mode from a register: 7,835 cells, 1,190 registers, 1,049.7 um2, +69.7, +425.6 (mode register to the LFSR), +7,226, +1,310 and +3,904 ps |
-| Synthesized netlist from X, every control output known in reset and in the 200 cycles after it | `make gate-lbist-reset` | pass |
-| LBIST tests on the synthesized netlist, zero delay | `make gate-lbist-run`, and with `GATE_LBIST_MODULE` and `GATE_LBIST_TESTS` for the other test modules | 2 of 2 by default; 62 of 62 tests of `tb_lbist` when run once each, from the run, register, reset, tester, bug-hunt and coverage modules; the boot test (other parameters) and the modules `test_lbist_edges`, `test_lbist_edges_tck` and `test_lbist_hunt2` were not run on the netlist |
-| Layout of the whole top at WC and BC, 1,667 ps core, 10 ns tester clock, 20 ns TCK | `make pnr-lbist` | 9,146 cells, 1,291.8 um2, setup +418.9 ps and hold +67.2 ps at WC, setup +541.3 ps and hold +20.1 ps at BC, no router DRC violation, no unrouted net, routed netlist proved equal to the RTL |
+| Line and branch coverage under Verilator | `make coverage-lbist` | 47 suites, 196 tests passed, with 105 of 105 cover points hit (the subsystem's 98 and the 7 TAP points of `bgw_cover_tap.sv`). Lines and branches are at 100% in each of the subsystem's own files, `bgw_reg_port.sv` (its later-read conditions excluded, constant in this instance), `bgw_sync.sv` (10 of 10, 2 of 2), `bgw_rst_sync.sv` (7 of 7, 2 of 2), `bgw_rst_sync_edge.sv` (3 of 3, no branch) and `bgw_tap.sv` (93 of 93, 92 of 92). `bgw_tap_core.sv` has 65 of 69 lines (94.2%) and 34 of 36 branches (94.4%). The four lines missed in `bgw_tap_core.sv` (117, 118, 125, 126) take a new request that rises while the core still performs one that a TAP reset withdrew. The register port answers a TAP access within two core cycles in this instance, and a TAP reset with a new scan takes dozens of TCK cycles, so they cannot be reached here. One full run of 689 s |
+| Synthesis at 600 MHz, ASAP7 slow corner, ideal clocks | `make synth-lbist` | 6,536 cells, 1,194 registers, 896.3 um2; slack +103.2 ps on the core clock (sequencer pattern count), +502.3 ps on the scan clock in LBIST mode (LFSR to `chain_si_o`), +7,243.6 ps on the tester clock, +1,307.3 ps on the tester scan clock, +3,904.3 ps on TCK |
+| Synthesized netlist from X: the outputs of the slice and TAP resets known from the first edge, the core's outputs from edge `r` of the core reset, and every control output in the 200 cycles after the release | `make gate-lbist-reset` | pass, 1 of 1 |
+| LBIST tests on the synthesized netlist, zero delay | `make gate-lbist-run`, and with `GATE_LBIST_MODULE` and `GATE_LBIST_TESTS` for the other test modules | 2 of 2 by default. Run once each with `GATE_LBIST_MODULE`, 74 of 74 tests of `tb_lbist`: `test_lbist_run` 15 (every test but the long chains and the boot run), `test_lbist_ctl` 23, `test_lbist_ctl_reset` 8, `test_lbist_tester` 10, `test_lbist_cov_resets` 6, `test_lbist_gaps` 8, `test_lbist_core_reset` 3 and `test_lbist_hunt` 1. The modules `test_lbist_edges`, `test_lbist_edges_tck`, `test_lbist_hunt2` and `test_lbist_mode_entry`, the long chains and the boot run were not run on the netlist |
+| Layout of the whole top at WC and BC, 1,667 ps core, 10 ns tester clock, 20 ns TCK | `make pnr-lbist` | 7,596 cells, 1,080.5 um2, setup +512.1 ps and hold +62.1 ps at WC, setup +592.1 ps and hold +18.2 ps at BC, no router DRC violation, no unrouted net, routed netlist proved equal to the RTL |
 
 ## Known issues
 
@@ -385,12 +386,14 @@ Each open point is listed with its reason.
 | Abort during fuse commands | An ABORT during FUSE_LOAD or FUSE_PROGRAM takes effect when the command ends, because the repair unit has no abort input. The specification states this. |
 | Mutant waiver | M26 survives and is waived as equivalent, proved with eqy (`make prove-m26`). |
 | No boundary scan | The TAP has no boundary-scan register; EXTEST and SAMPLE select BYPASS. |
-| Logic test: synthesis estimate of the tester clock | `make synth-lbist` reports the tester clock missed by 304 ps by its layout estimate, on the port-to-port path from `chain_so_i` to `tester_so_o`. The estimate keeps one start time for each input port, and `chain_so_i` carries input delays of both scan clocks, so it pairs a core scan clock launch with the tester clock's strobe, which the asynchronous clock groups of `syn/bgw_lbist.sdc` exclude. No true form of the constraints changed the figure (`tools/README.rst` lists the variants tried). The synthesis timer gives +7,226 ps on the path and the layout +6,887.4 ps (`make pnr-lbist`). |
-| Logic test: layout and gate level after the mode register | The scan units take their mode from a register of its own that carries the slice-reset mask (`doc/lbist_design.rst`, section 2.4), which brought `make synth-lbist` from 7,835 to 6,503 cells. The layout (`make pnr-lbist`) was not run again on this RTL, so its row above is that of the revision with the mask in front of the scan units. On the new synthesized netlist `make gate-lbist-reset` passed (1 of 1) and `make gate-lbist-run` passed (2 of 2); the other gate-level modules of the row above were not run again. The mask needs the first stage of the clock controller's slice-reset synchronizer, which the register file copies, so a slice reset that falls inside the setup window of a core edge can reach the scan units one edge apart from the core side. |
+| Logic test: synthesis estimate of the tester clock | `make synth-lbist` reports the tester clock missed by 295 ps by its layout estimate, on the port-to-port path from `chain_so_i` to `tester_so_o`. The estimate keeps one start time for each input port, and `chain_so_i` carries input delays of both scan clocks, so it pairs a core scan clock launch with the tester clock's strobe, which the asynchronous clock groups of `syn/bgw_lbist.sdc` exclude. No true form of the constraints changed the figure (`tools/README.rst` lists the variants tried). The synthesis timer gives +7,243.6 ps on the path and the layout +6,871.5 ps at WC (`make pnr-lbist`). The figure stays a miss of the estimate after the attempts that `tools/README.rst` lists. |
+| Logic test: slice reset at the scan units | The scan units take their mode from a register of its own that carries the slice-reset mask (`doc/lbist_design.rst`, section 2.4). The mask needs the first stage of the clock controller's slice-reset synchronizer, which the register file copies, so a slice reset that falls inside the setup window of a core edge can reach the scan units one edge apart from the core side. |
 | Logic test: clock gate in the equivalence proof | The routed netlist of `bgw_lbist_top` is proved equal to an RTL that reads the gating-cell binding in place of the clock-gate wrapper, because the checker found no partner for the wrapper's latch. The latch model is therefore not compared with the cell, and with three clocks the check leaves glitches and clock crossings unchecked. |
 | Logic test: encoding bound | The 99% encoding figure holds for care bits placed at random over chains of the pattern's length from a length of 24 on (LR-6, LR-7). With unequal chain lengths or shorter patterns the tester's pattern generation must keep to the bound that the specification states, section 7. `make encode-rate` measures lengths of 32 and 1,024 only. |
 | Logic test: tester clock in a core reset | The core reset turns the tester gate's enable off at an edge of `clk_i`, which is not synchronized to `test_clk_i`, so the tester protocol (specification, section 7) keeps `test_clk_i` without a rising edge while `rst_ni` is low in a tester mode, and `rst_ni` low for at least four `clk_i` edges. The edge monitor of `tb_lbist` checks the rule and the tester driver keeps it. A tester that raises `test_clk_i` in a core reset can cut a pulse. The other choice, an enable synchronized into the tester clock, would take tester clock edges before the first shift of every mode entry and hand-back. |
-| Logic test: core reset needs the clock | The core reset of `bgw_lbist_top` passes both edges of `rst_ni` through two flops of `clk_i` (`bgw_rst_sync_edge`), so it takes effect only once `clk_i` has run two edges with `rst_ni` low, and every reset action comes two edges after the pin (specification, section 3.2). Before that the core state is whatever it powered up in; the slice reset alone keeps the slice on its functional clock. The harness `tb_lbist` therefore holds the core reset in effect at power-on for three edges. `make gate-lbist-reset` (control outputs known in reset from X), `make synth-lbist`, `make pnr-lbist`, the gate-level runs and `make coverage-lbist` were not run again after this change and the clock controller's hand-over change, so their rows above are of the RTL before them; of the coverage suites only `lbist_core_reset_run`, `lbist_core_reset_tester` and `lbist_mode_entry` were run, to check that the coverage model builds with the new harness. Of `make mutants-lbist` the clock controller's rows and M26 were run again (7 killed, M19 waived with `make prove-lbist-M19` passing again); no row's line moved. |
+| Logic test: core reset needs the clock | The core reset of `bgw_lbist_top` passes both edges of `rst_ni` through two flops of `clk_i` (`bgw_rst_sync_edge`), so it takes effect only once `clk_i` has run two edges with `rst_ni` low, and every reset action comes two edges after the pin (specification, section 3.2). Before that the core state is whatever it powered up in; the slice reset alone keeps the slice on its functional clock. The harness `tb_lbist` therefore holds the core reset in effect at power-on for three edges. The synthesized netlist, which starts from X, shows unknown core outputs up to edge `r`, and `make gate-lbist-reset` checks them from there. |
+| Logic test: gate level | The gate-level runs leave out the power-on hold of the core reset and the edge monitor of `tb_lbist`, because both reach signals inside the RTL hierarchy that the netlist does not keep. On the netlist only the clock monitor of `scan_clk_o` counts errors, so the edge rules of the clock controller are checked on the RTL alone. Four test modules, the long chains and the boot run were not run on the netlist (see the results table). |
+| Logic test: TAP reset in the setup window | A TAP reset inside the setup window of the first core edge after an access's issuing TCK edge may withdraw the access or leave it to be performed (specification, section 6.6). Zero-delay simulation has no such window, and `lbist_edges_tck_tap` refuses a placement on that edge, so this case is stated and not simulated. |
 | Logic test: elaboration warnings | The elaboration check warns (SV-258) that the registers that drive the clock-gate enables and the multiplexer select clock blocks that read registers of the same edge. The gate's latch holds its enable through the high phase, and the LBIST suites check the schedule edge by edge; the hold of these paths depends on the clock tree. |
 | Logic test: the core's view of a take | The synchronizer that gives the core `test_mode_o` also delays its rise by two edges. No run can see it, because the earliest `START` after a take is taken at `e0+4` (an `ABORT` performed at `e0`), but this is argued and not asserted. |
 | Logic test: tester mode left with the tester clock running | The specification (section 7) now states the outcome of leaving a tester mode, for instance by an APB write, while `test_clk_i` runs against the tester protocol: a tester pulse still high at edge `w+3` is cut there when the multiplexer moves to the core clock, and the cut pulse reaches only the held slice, the LFSR and the MISR (`make test-lbist_gaps`, test `apb_exit_with_tester_clock`, which turns the clock monitor off around each exit). A clean outcome needs the clock controller to wait for the tester gate's output to be low before it moves the multiplexer, which is a change of `bgw_lb_occ.sv` and was left to its owner. |
