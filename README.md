@@ -214,12 +214,33 @@ and after they took the shared port, proved equal).
 The memory BISR block was released as 1.0 and has since gained a registered
 spares handshake between collection and the repair unit, and its register file
 now takes its APB and TAP access through the port module it shares with the
-logic test subsystem, proved equal to its earlier revision. The logic test
-subsystem is new in this revision. Every feature of both lists above is in the
-RTL and tested at its top level. The measured results follow, each with the
-make target that measured it, and the known issues close the page. No test
+logic test subsystem, proved equal to its earlier revision. This revision is
+release 1.0 of the logic test subsystem. Every feature of both lists above is
+in the RTL and tested at its top level. The measured results follow, each with
+the make target that measured it, and the known issues close the page. No test
 shows a data corruption or a hang. The checks that were not run, or ran only
 in part, are stated in the known issues.
+
+Every figure in the logic test subsystem's table of results was measured on
+the RTL of its release 1.0. Its misses are described in the known issues whose
+names begin with "Logic test", and are these:
+
+- the tester clock, missed by 295 ps by the synthesis estimate on a path that
+  the clock groups exclude and that the layout meets;
+- four lines and two branches of `bgw_tap_core.sv` that this instance cannot
+  reach;
+- the clock controller's edge rules, checked on the RTL only, and four test
+  modules, the long chains and the boot run, not run on the netlist;
+- a TAP reset in the setup window of the hand-over edge, stated and not
+  simulated, and the core's view of a take, argued and not asserted;
+- the encoding rate, measured at shift lengths of 32 and 1,024 only;
+- a tester pulse that can be cut when `test_clk_i` runs against the tester
+  protocol in a core reset or as a tester mode is left;
+- `make regress`, not run as one command on this revision. Its logic test
+  suites were run on this RTL. Its memory BISR suites passed in the
+  `make regress` recorded below, on an RTL whose memory BISR files differ from
+  these only by a deleted package function that no module called. The error
+  logger's suites were not run.
 
 ## Measured results
 
