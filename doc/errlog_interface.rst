@@ -544,7 +544,9 @@ high word otherwise. The warm reset clears the snapshot.
 --------------
 
 ``IRQ_STATUS`` has one sticky bit per cause, listed below. A bit is set at the
-edge of its cause and cleared by a write of one at its performing edge. A
+edge of its cause, except ``UNTRACKED``, which is set at the edge after the
+update of the untracked report, and is cleared by a write of one at its
+performing edge. A
 cause at the edge of its clear wins. ``irq_o`` is high from the edge after
 ``IRQ_STATUS & IRQ_ENABLE`` becomes non-zero until the edge after it becomes
 zero.

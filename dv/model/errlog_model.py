@@ -293,6 +293,7 @@ class ErrlogModel:
         self.cand_offer_edge = None
         self.last_untracked = None
         self.untracked = 0
+        self.untracked_irq_due = False
         self.stage = None
         self.table = [TableEntry() for _ in range(NUM_RETIRE)]
         self.set_masks = {}
@@ -524,6 +525,12 @@ class ErrlogModel:
         free_causes = 0
         new_time = (self.time + 1) & ((1 << TIME_W) - 1)
 
+        # UNTRACKED is set one edge after the update that found the report
+        # untracked
+        if self.untracked_irq_due:
+            causes |= IRQ_UNTRACKED
+            self.untracked_irq_due = False
+
         # APB slave
         perform = self.apb_setup and pins.psel and pins.penable and not hold
         setup_next = pins.psel and not self.apb_setup and not self.pready
@@ -644,7 +651,7 @@ class ErrlogModel:
         if due is not None:
             event, untracked = self._update(due, new_time, tick_free)
             if untracked:
-                causes |= IRQ_UNTRACKED
+                self.untracked_irq_due = True
             if event is not None:
                 events.append(event)
 
