@@ -138,8 +138,9 @@ pointers and ``LOST_EVENTS``, the ten port counters, ``UNTRACKED`` and
 ``STALE_ACKS``, the time base, the first-error registers, ``IRQ_STATUS``, the
 tracker with its candidates and its insert in progress, and the retired-line
 table. A software command that the insert stage has taken before ``W0``
-completes, and its result is written into ``CMD_STATUS`` after the reset
-although ``BUSY`` was cleared at ``W0``. A command or injection written but
+completes, the table shows its outcome and ``IRQ_STATUS.CMD_DONE`` is set.
+``CMD_STATUS``, which the warm reset holds clear, shows its result only when
+the result edge comes after ``W1``. A command or injection written but
 not yet taken is dropped.
 
 At ``W0`` the reports held in a port's input register and queue are added to

@@ -375,7 +375,9 @@ async def command_across_warm_reset(env):
         await settled(env)
         status = await env.read("CMD_STATUS")
         irq = await env.read("IRQ_STATUS")
-        expected = 0 if k == 5 else 0x02
+        # Only the command performed after the reset (k = 0) shows its result
+        # in CMD_STATUS; the others end inside the reset or before it
+        expected = 0x02 if k == 0 else 0
         if k != 1 and (status & 0x73 != expected or not irq & IRQ_CMD_DONE):
             wrong.append((k, hex(status), hex(irq)))
         await env.write("IRQ_STATUS", IRQ_ALL)
