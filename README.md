@@ -16,6 +16,13 @@ on-chip clock controller, and serves the tester as a continuous-flow
 decompressor and an X-masking compactor on eight channels each way, or as a
 bypass that concatenates the chains.
 
+A third top, the in-field error logger `bgw_errlog_top`, watches the slice's
+ECC reports in functional use. It counts every report, logs distinct error
+events in a log that survives a warm reset, tracks correctable errors per
+cache line with leaky-bucket counts, and retires a line whose count reaches a
+threshold, or that returns an uncorrectable error, through an eviction
+request and a lookup port that gives the retired ways of a set.
+
 ## Block diagram
 
 ```
@@ -120,12 +127,65 @@ Its interface specification is `doc/lbist_interface.rst`, the
 microarchitecture and test plan are `doc/lbist_design.rst`, and software uses
 `sw/bgw_lbist_regs.h`.
 
+## In-field error logger
+
+```
+ data_err_i ──► ┌───────────────────┐ queue ┌──────────────────┐ candidate ┌───────────────────┐
+                │ bgw_el_ingress    ├──────►│ bgw_el_track     ├──────────►│ bgw_el_retire     ├──► retire_req_o
+ tag_err_i ───► │ x2: counters,     ├──────►│ 32 lines, leaky  │◄──────────┤ 64-line table,    │◄── retire_ack_i
+                │ merge, 8-entry    │       │ buckets, parked  │  outcome  │ insert stage,     │◄── lookup_set_i
+                │ queues            │       │ lines            │           │ request machine   ├──► lookup_mask_o
+                └────────┬──────────┘       └────────┬─────────┘           └─────────┬─────────┘
+                         │ input registers           │ events                        │ events
+                         ▼                           ▼                               ▼
+                ┌────────────────────────────────────────────────────────────────────────────┐
+ APB ─────────► │ bgw_el_regs: configuration, counters, windows, interrupts, fatal_o        ├──► irq_o, fatal_o
+                │ bgw_el_log: staging queue, 64 events in a 1R1W RAM, time base, first errors│
+                └────────────────────────────────────────────────────────────────────────────┘
+```
+
+The third top, `bgw_errlog_top`, watches the slice's ECC reports while the
+slice is in functional use. Its features are:
+
+- Two report ports, data and tag, each taking one report a cycle with no
+  ready, a 48-bit correctable and uncorrectable counter per port with a
+  sticky saturated bit, and merged, processed and lost counters, so every
+  report is counted once and is exactly one of merged, processed or lost,
+  warm resets included.
+- A merge of a repeated report into the newest queued entry, and an 8-entry
+  queue per port in which an uncorrectable report displaces the newest
+  correctable entry.
+- First-uncorrectable and first-correctable registers and `fatal_o`, fed from
+  the ports' input registers before any merge or loss.
+- A 32-line tracker taking one report a cycle from both queues and an
+  injection register, with leaky-bucket counts and a leak period from one
+  cycle to 2^48 - 1, replacement of the lowest counting entry, parked lines
+  and the untracked rule.
+- A 64-line retired-line table with a way cap, written only through an insert
+  stage of fixed latency that never waits for the slice, software insert and
+  remove commands, and tagged eviction requests with a timeout, stale and
+  wrong-tag acknowledges ignored and counted.
+- A lookup port that gives the retired ways of a set two cycles after the set,
+  one lookup a cycle, coherent with the eviction request.
+- A 64-event log in a 1R1W RAM behind the RAM wrapper, with a 48-bit time
+  base, pop and a lost-event count.
+- Sticky state under the power-on reset, and a warm reset synchronized on
+  both edges that keeps the log, counters, tracker, table and interrupt
+  status.
+- An APB4 slave with one wait state and registered outputs, an interrupt with
+  eleven causes, and windows over the table and the tracker.
+
+Its interface specification is `doc/errlog_interface.rst`, the
+microarchitecture, test plan and cover points are `doc/errlog_design.rst` with
+one section per unit in `doc/errlog/`, the review findings EL-1 to EL-5 are in
+`doc/design_review.rst`, and software uses `sw/bgw_errlog_regs.h`.
+
 ## Repository
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | SystemVerilog RTL, `bgw.f` (everything but the collars), `bgw_collar.f` and `bgw_lbist.f` (the logic test subsystem); `rtl/gen/` holds the generator of the phase-shifter table |
-| `sw/` | `bgw_regs.h` and `bgw_lbist_regs.h`, the register maps |
+| `rtl/` | SystemVerilog RTL, `bgw.f` (everything but the collars), `bgw_collar.f`, `bgw_lbist.f` (the logic test subsystem) and `bgw_errlog.f` (the error logger); `rtl/gen/` holds the generator of the phase-shifter table |
+| `sw/` | `bgw_regs.h`, `bgw_lbist_regs.h` and `bgw_errlog_regs.h`, the register maps |
 | `doc/` | specification, microarchitecture with the test plan, review findings |
 | `dv/` | cocotb testbench, reference models (`dv/model/`), tests, test inputs (`dv/tests/cases/`), mutants (`dv/mutants/`), coverage (`dv/coverage/`) |
 | `syn/` | synthesis constraints |
@@ -155,14 +215,17 @@ and 6,000 s for the simulations on 2 cores, 487 s and 1,950 s on 8.
 The first phase runs the checks:
 
 - `make lint`: Verilator `-Wall` and slang on each shipped file list
-  (`bgw_lbist.f` included) and on collection and analysis at Rs = Cs = 2;
+  (`bgw_lbist.f` included) and on collection and analysis at Rs = Cs = 2,
+  and `make lint-errlog` on `bgw_errlog.f`, also at a counter width of 8;
 - `make elab`: the synthesis tool's check for latches, loops and undriven or
   multiply driven nets, with the clock-gate wrapper of `bgw_lbist_top` as a
-  black box because its latch is the gating cell's own;
-- the SymbiYosys proofs of `formal/` (`make formal` and `make formal-lbist`),
-  each proof a job of its own;
-- `make model-check`: the logic test reference model's self-checks, and a
-  check that the committed phase-shifter table is its generator's output;
+  black box because its latch is the gating cell's own, and `make
+  elab-errlog` on the error logger;
+- the SymbiYosys proofs of `formal/` (`make formal`, `make formal-lbist` and
+  `make formal-errlog`), each proof a job of its own;
+- `make model-check`: the self-checks of the logic test and error logger
+  reference models, and a check that the committed phase-shifter table is its
+  generator's output;
 - `make encode-rate`: the compressed-mode encoding rate of random patterns.
 
 The second phase runs the simulations:
@@ -181,8 +244,12 @@ The second phase runs the simulations:
 - `make coverage` and `make coverage-lbist`: line and branch coverage under
   Verilator, with the cover points of the test plans (`doc/design.rst` and
   `doc/lbist_design.rst`, section 4);
-- the error logger's CI targets, `ERRLOG_CI_TARGETS` of `dv/errlog.mk`, where
-  that file exists.
+- the error logger's share, `ERRLOG_CI_TARGETS` of `dv/errlog.mk`: `make
+  test-errlog` (every suite of the logger but the long runs of
+  `make test-errlog_long`), `make mutants-errlog` (30 rows of
+  `dv/mutants/mutants_errlog.tsv`) and `make coverage-errlog` (line and
+  branch coverage under Verilator with the cover points of
+  `doc/errlog_design.rst`, section 4).
 
 `make regress` runs every suite of every top (`dv/suites.mk`,
 `dv/suites_lbist_*.mk` and the error logger's `ERRLOG_SUITES`) with the same
@@ -200,11 +267,13 @@ figure that carries over.
 
 
 Outside CI run `make synth` (synthesis of the top, the units and the collars),
-`make synth-lbist` (synthesis of the logic test subsystem), `make pnr` (layout
-of each unit and of the logic test subsystem, with each routed netlist proved
-equal to the RTL), `make equiv` (equivalence of each synthesized unit),
-`make gate` and `make gate-lbist` (gate-level simulation of the synthesized
-netlists), `make coverage-top` (coverage with the slice suites, see the known
+`make synth-lbist` and `make synth-errlog` (synthesis of the logic test
+subsystem and of the error logger), `make pnr` (layout of each unit and of the
+logic test subsystem, with each routed netlist proved equal to the RTL),
+`make pnr-errlog` (layout of the error logger as one top, with its routed
+netlist proved equal to the RTL), `make equiv` (equivalence of each
+synthesized unit), `make gate`, `make gate-lbist` and `make gate-errlog`
+(gate-level simulation of the synthesized netlists), `make coverage-top` (coverage with the slice suites, see the known
 issues), `make prove-m26` and `make prove-lbist-mutants` (equivalence proofs
 of surviving mutants) and `make prove-reg-port` (both register files before
 and after they took the shared port, proved equal).
@@ -241,6 +310,20 @@ names begin with "Logic test", and are these:
   `make regress` recorded below, on an RTL whose memory BISR files differ from
   these only by a deleted package function that no module called. The error
   logger's suites were not run.
+
+This revision is also release 1.0 of the error logger `bgw_errlog_top`. Every
+unit is in the RTL and tested at its top, and every figure of its table of
+results was measured on the RTL of this revision, the long conservation run
+included. Its misses are described in the known issues whose names begin with
+"Error logger", and are these:
+
+- the routed netlist proved equal to the RTL only with the equivalence
+  checker's control rule off, which leaves glitches on the reset clears
+  unchecked (five variants tried);
+- the formal proofs, run unit by unit at four entries, four sets and four
+  ways, with the product sizes checked by the same properties in simulation
+  only;
+- one top-level test, and the reset check from X, on the netlist.
 
 ## Measured results
 
@@ -384,6 +467,33 @@ from the reference model `dv/model/lbist_model.py` and the GF(2) encoder
 | LBIST tests on the synthesized netlist, zero delay | `make gate-lbist-run`, and with `GATE_LBIST_MODULE` and `GATE_LBIST_TESTS` for the other test modules | 2 of 2 by default. Run once each with `GATE_LBIST_MODULE`, 74 of 74 tests of `tb_lbist`: `test_lbist_run` 15 (every test but the long chains and the boot run), `test_lbist_ctl` 23, `test_lbist_ctl_reset` 8, `test_lbist_tester` 10, `test_lbist_cov_resets` 6, `test_lbist_gaps` 8, `test_lbist_core_reset` 3 and `test_lbist_hunt` 1. The modules `test_lbist_edges`, `test_lbist_edges_tck`, `test_lbist_hunt2` and `test_lbist_mode_entry`, the long chains and the boot run were not run on the netlist |
 | Layout of the whole top at WC and BC, 1,667 ps core, 10 ns tester clock, 20 ns TCK | `make pnr-lbist` | 7,596 cells, 1,080.5 um2, setup +512.1 ps and hold +62.1 ps at WC, setup +592.1 ps and hold +18.2 ps at BC, no router DRC violation, no unrouted net, routed netlist proved equal to the RTL |
 
+## Measured results of the error logger
+
+Expected values come from the reference model `dv/model/errlog_model.py`,
+written from the specification, which every top-level test compares with each
+output in every cycle, every lookup mask and every register read included.
+
+| Figure | Target | Result |
+|---|---|---|
+| Tests of the logger | `make test-errlog` (suites of `dv/suites_errlog_*.mk`) | @ERRLOG_TESTS@ |
+| Report at a port to the tracker update | `make test-errlog_top` | 6 cycles (specification 6) |
+| Report at a port to `retire_req_o`, threshold reached | `make test-errlog_top` | 11 cycles (specification 11) |
+| Lookup set to mask | `make test-errlog_top` | 2 cycles, and the retired way masked from the cycle in which its request rises |
+| Tracker rate, both ports streaming distinct lines | `make test-errlog_top` | 1.0000 reports a cycle, also with one hot line among distinct lines |
+| Conservation at full rate on both ports, 100,224 cycles with 3 warm resets | `make test-errlog_long` (in `make regress`) | 4 of 4 tests; 100,215 reports counted at each port, each exactly one of merged, processed or lost |
+| Counter saturation at a counter width of 8 | `make test-errlog_sat` | saturated bits, interrupt and counts equal to the model |
+| Review findings EL-1 to EL-5 | `make test-errlog_review` | 8 of 8 |
+| Formal proofs at 4 entries, 4 sets and 4 ways | `make formal-errlog` | per-port conservation across warm resets (k-induction, depth 2, 112 s); no duplicate tracker line and no candidate lost (abc pdr, 170 s); no duplicate table line, way cap, lookup equal to the table at its latency, one request with stable payload (abc pdr, 77 s); all unbounded, 10 of 10 covers reached |
+| Line and branch coverage under Verilator | `make coverage-errlog` | every file of the logger at 93.8% or more of lines and branches, no exclusion, 44 of 44 test-plan cover points and the 17 in the RTL hit |
+| Mutants (deliberate test bugs) | `make mutants-errlog` | 30 killed, 0 waived (`dv/mutants/mutants_errlog.tsv`), each by a test against the model |
+| Synthesis at 600 MHz, ASAP7 slow corner | `make synth-errlog` | 32,203 cells, 5,770 registers, 4,828.0 um2, the log RAM on 2 register-file macros; met with 6 ps to spare by the synthesis estimate |
+| Layout of the whole top at WC and BC, 1,667 ps | `make pnr-errlog` | 36,253 cells, 5,682.9 um2, setup +192.1 ps and hold +54.4 ps at WC, setup +609.1 ps and hold +14.1 ps at BC, no router DRC violation, no unrouted net, routed netlist proved equal to the RTL with the control rule off (see the known issues) |
+| Synthesized netlist from X: control outputs known through a power-on and a warm reset, ID read after each | `make gate-errlog` | pass |
+| Synthesized netlist, latency test of `tb_errlog` | `make gate-errlog` | 1 of 1 (update 6, request 11, lookup 2 cycles) |
+
+The synthesis, layout and gate-level rows were measured on the logger's RTL
+of this revision.
+
 ## Known issues
 
 Each open point is listed with its reason.
@@ -421,3 +531,12 @@ Each open point is listed with its reason.
 | Logic test: coverage runs | The coverage models start from zero, not from a random state. |
 | Logic test: mutant draw | The first 30 rows, drawn with shuf, fell in the register file, sequencer and clock controller only. Six more rows (M31 to M36) were drawn three from each of `bgw_lb_decomp` and `bgw_lb_compact` (`python3 dv/mutants/mutants.py --table lbist draw --seed lbist-draw-2 --units lb_decomp lb_compact --per-unit 3`), one control line and five data lines, because the two units hold only two control lines. All six are killed, but M34 changes a line that feeds only an assertion of `bgw_lb_compact`, so its kill shows the assertion and not a data check. M10's line moved into `bgw_reg_port.sv` with the shared port and its row followed it. The rest of `bgw_reg_port.sv` is in no mutant unit. |
 | Logic test: timing figures not specified | The specification gives no figure for the slice's wires or the tester's strobe. The SDCs assume 500 ps and 50 ps on the chain ports and a strobe 2 ns before the tester clock's rising edge. |
+| Error logger: routed-netlist proof | `make pnr-errlog` proves the routed netlist equal to the RTL only with the checker's control rule off. With the rule on, the checker gives no answer, because it finds no partner of its own for the last register of each reset synchronizer, which drive the clears. Five variants were tried (`tools/README.rst`), and the target still runs the check with the rule on and prints its verdict. Glitches on the reset clears are therefore not checked. |
+| Error logger: timing margins | The synthesis estimate meets 1,667 ps with 6 ps to spare (`make synth-errlog`), on the ingress counters, and the same run before repair with ideal clocks shows -257 ps on the retire unit's stale-acknowledge count from `retire_ack_tag_i`. The layout meets setup with +192.1 ps, and hold at BC with only +14.1 ps (`make pnr-errlog`). The specification gives no port budgets, so the SDCs assume 50 ps minimum on every port, 800 ps maximum on the report and lookup inputs, 500 ps on APB and the acknowledge and on every output. The router gives the virtual clock one latency over both corners, so port paths are timed somewhat pessimistically. |
+| Error logger: formal sizes | The proofs (`make formal-errlog`) run unit by unit at four entries, four sets and four ways, with a counter width of 8 and the reports taken bounded below saturation. The contracts between the units are each proved by another proof. Nothing is proved at the product sizes, where the same properties run as concurrent assertions bound into every top-level suite (`dv/tb/bgw_el_props.sv`). The log and the register file are not proved, a power-on reset after the first cycle is not covered, and candidate order and the delay before a pending entry is offered are not proved. |
+| Error logger: gate level | `make gate-errlog` runs the reset check from X and one top-level test (`latency_figures`) on the synthesized and on the routed netlist. The other suites were not run on a netlist. The log's register-file macros run on a behavioural model of this project's (`dv/tb/fakeregfile_64x64.sv`). |
+| Error logger: coverage models | The Verilator coverage models leave out the invariants of `dv/tb/bgw_el_props.sv`, because Verilator misreads the local variable of the lookup property and fails it in almost every cycle. The simulator runs of every suite check them. The cover points of a replaced parked entry and of an untracked report not logged again are reached only by the random walks, the second twice, and the `TIME_HI` test of `errlog_cov` writes the time base inside the design to reach the carry into bit 32. |
+| Error logger: limits not reached | The 32-bit limits of `UNTRACKED`, `STALE_ACKS` and `LOST_EVENTS`, and leak periods that need `LEAK_PERIOD_HI`, are not reached in simulation. `UNTRACKED` saturation is tested in the tracker's unit suite by presetting its register. |
+| Error logger: one reading of the specification | The reference model and most top-level tests were written by one verifier from one reading of the specification, so a pass shows that the design agrees with that reading. A second verifier's suite (`make test-errlog_hunt`) found two cases the specification had not decided, a candidate arriving at a busy insert stage and a command result inside a warm reset, which the specification now decides as the design does. The tests keep off a leak tick at the warm reset's first edge, resets driven away from the falling clock edge and an APB transfer in flight when `por_ni` falls. |
+| Error logger: interrupt of an untracked report | `IRQ_STATUS.UNTRACKED` is set one edge after the untracked report's update, because the tracker registers its pulse with the event. The specification states this exception to the rule that a bit is set at the edge of its cause. |
+| Error logger: candidate behind a software command | A candidate that waits behind a software command in the insert stage is offered only after that command's result edge, so a second candidate that becomes pending meanwhile is seen by the insert stage only then, and a command written in between is taken first. Found by reading; no test places it. |
