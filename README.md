@@ -194,8 +194,7 @@ figure that carries over.
 | Cores | Command | Wall time | CPU time (user + sys) |
 |---|---|---|---|
 | 2 (cores 6 and 7) | `git clone REPO ci && cd ci && HOME=$(mktemp -d) CI=true /usr/bin/time -v taskset -c 6,7 bash .ci/run` | 56 min 57 s (checks 447 s, simulations 2,964 s) | 82 min 54 s (4,828 s user, 146 s sys) |
-| 8 | not measured in full, estimated from the CPU time and the longest jobs | about 15 min | about 83 min |
-
+| 8 | `git clone REPO ci && cd ci && HOME=$(mktemp -d) CI=true /usr/bin/time -v bash .ci/run` | 21 min 29 s (checks 188 s, simulations 1,095 s) | 85 min 32 s (4,985 s user, 147 s sys) |
 
 Outside CI run `make synth` (synthesis of the top, the units and the collars),
 `make synth-lbist` (synthesis of the logic test subsystem), `make pnr` (layout
@@ -357,7 +356,7 @@ Each open point is listed with its reason.
 | Issue | Reason and state |
 |---|---|
 | Coverage of the slice | The top scope of the coverage run (`make coverage-top`) is not met and stays outside CI, where `make coverage` measures the unit scope. The Verilator slice model of `make coverage-top` places collars on groups 0 to 4 only, because Verilator writes separate code for each of the 136 collars (about 730 MB of C++) and the whole slice ran at below 20 cycles a second. Its suites (`tap_tb`, `tap_reset_tb`, `repair_err_tb`, `review_d1`) test groups 0 to 4 only. With -O1 the model took 1,205 s to build on a loaded machine and ran at about 150 to 200 cycles a second, and `cov-tap_reset_tb` alone took 1,831 s. `make coverage-top` at `COV_JOBS=3` took 41 min 49 s with the model already built, far above the 10 minutes that the CI time allows it. Over that run and `cov-repair_err_tb`, `bgw_tap.sv` and `bgw_rst_sync.sv` reached 100% of lines and branches, but `c_tap_logic_reset_pending`, `c_tap_after_tap_reset` and `c_tap_reset_core_access` were not hit, and `bgw_pkg.sv` stayed under both targets because Verilator counted no arm of `bg_bit`, whose arms returned from inside the case. The function now assigns in its arms and returns once, and `make coverage` measures `bgw_pkg.sv` at 100%, but `make coverage-top` was not run again. `make coverage-top` therefore failed when it was last run. `make coverage-slice` (every suite of the memory BISR, collars on every group) has not been run. This was the second attempt at the slice's coverage. |
-| CI time | The aims are met on 2 cores and expected on 8. `.ci/run` from a clean clone with an empty HOME, held to 2 cores, passed in 56 min 57 s with 82 min 54 s of CPU time, against the 90 minutes asked for (see Running). That was the second 2-core run of the present CI. The first, 35 min 7 s and 66 CPU minutes, failed on mutant M01, whose row named a test that had failed only after earlier tests of its suite, and ran no unit coverage, because that target named the shared Verilator runtime before the include that defines it. Both were fixed, and `make coverage` with the M01 row alone then passed in 799 s on 2 cores. Other engineers' simulations shared the machine during both runs, so their wall times are longer than on an idle machine. The 8-core figure was not measured in full. From the CPU time and the longest single jobs (the TAP reset suite of CI, about 10 minutes, and the analysis suite under coverage, about 8) an idle 8-core machine should take about 15 minutes, within the 30 asked for. Before this revision CI took 38 min 25 s and 284 CPU minutes on 8 cores. The error logger is not in CI yet. Its targets join the simulations phase through `ERRLOG_CI_TARGETS`, and this row and the table of Running are updated when they land. |
+| CI time | Both aims are met. `.ci/run` from a clean clone with an empty HOME passed in 21 min 29 s on 8 cores and in 56 min 57 s held to 2 cores, with 83 to 86 minutes of CPU time (see Running), within 30 and 90 minutes. The 2-core run was the second at that figure with the present CI. The first, 35 min 7 s and 66 CPU minutes, failed on mutant M01, whose row named a test that had failed only after earlier tests of its suite, and ran no unit coverage, because that target named the shared Verilator runtime before the include that defines it. Both were fixed, and `make coverage` with the M01 row alone then passed in 799 s on 2 cores. Other engineers' simulations shared the machine during every run, so the wall times are longer than on an idle machine. On 8 cores the analysis suite under coverage, about 8 minutes after its model's build, ends the run. Before this revision CI took 38 min 25 s and 284 CPU minutes on 8 cores. The error logger is not in CI yet. Its targets join the simulations phase through `ERRLOG_CI_TARGETS`, and this row and the table of Running are updated when they land. |
 | Soft repair without retest after an abort | A retest already prepared or running when the first ABORT is taken is aborted, so its soft repair is not retested. Retests owed but not prepared still run before BUSY falls. The macros show `ABORTED`. A second ABORT drops the retests still owed, except one that a merge still pending at that moment queues afterwards, which then runs. The specification states both. |
 | APB transfer across a core reset | A transfer that is open when a core reset ends is performed after the reset. The specification states this. |
 | Random start state and X checks | The random start runs the design in two states, so an X inside it reads as 0 and the design's X assertions cannot fail in the RTL suites. Only the first test of a suite starts from the draw. The four-state start from X is checked on the netlist (`make gate-top`). |
