@@ -255,15 +255,17 @@ The second phase runs the simulations:
 `dv/suites_lbist_*.mk` and the error logger's `ERRLOG_SUITES`) with the same
 job count. It stays outside CI and is run in full before each release.
 
-The CI run of this revision was measured from a clean clone with an empty
-HOME, as below. Other engineers' runs shared the machine throughout, so the
-wall times are longer than on an idle machine, and the CPU time is the
-figure that carries over.
+The CI runs below were measured from a clean clone with an empty HOME. The
+first two ran before the error logger joined CI, and the last with the
+logger's share. Other runs shared the machine throughout, so the wall times
+are longer than on an idle machine, and the CPU time is the figure that
+carries over.
 
 | Cores | Command | Wall time | CPU time (user + sys) |
 |---|---|---|---|
 | 2 (cores 6 and 7) | `git clone REPO ci && cd ci && HOME=$(mktemp -d) CI=true /usr/bin/time -v taskset -c 6,7 bash .ci/run` | 56 min 57 s (checks 447 s, simulations 2,964 s) | 82 min 54 s (4,828 s user, 146 s sys) |
 | 8 | `git clone REPO ci && cd ci && HOME=$(mktemp -d) CI=true /usr/bin/time -v bash .ci/run` | 21 min 29 s (checks 188 s, simulations 1,095 s) | 85 min 32 s (4,985 s user, 147 s sys) |
+| 8, with the error logger | the same | 28 min 37 s (checks 335 s, simulations 1,375 s), while `make coverage-top` ran beside it | 117 min 10 s (6,821 s user, 209 s sys) |
 
 Outside CI run `make synth` (synthesis of the top, the units and the collars),
 `make synth-lbist` and `make synth-errlog` (synthesis of the logic test
@@ -330,7 +332,7 @@ The test suites give the figures below, on the RTL of this revision.
 
 | Figure | Target | Result |
 |---|---|---|
-| Tests of CI, both tops | `make test` (`dv/ci_suites.mk`) | 223 passed, 0 failed, 35 suites: the 24 unit suites of both tops (194 tests) and 11 CI suites, 14 tests on the slice and 15 on the logic test harness |
+| Tests of CI, memory BISR and logic test subsystem | `make test` (`dv/ci_suites.mk`) | 235 passed, 0 failed, 39 suites, in the CI run with the error logger; before the logic test suites of the core reset, the tester entry and the decided gaps joined, 223 passed, 0 failed, 35 suites: the 24 unit suites of both tops (194 tests) and 11 CI suites, 14 tests on the slice and 15 on the logic test harness |
 | Tests of the memory BISR | `make regress` (suites of `dv/suites.mk`) | 238 passed, 0 failed, 36 suites, in one `make regress` of this revision (419 tests of both tops in 1 h 26 min 33 s on 4 cores shared with other runs, 173 CPU minutes) |
 | March C- cycles, data group | `make test-slice_d1`, `test-slice_d3` | 10,247 at depth 1, 10,251 at depth 3 (10 x 1,024 + L) |
 | March C- cycles, tag group | `make test-slice_d1`, `test-slice_d3` | 20,487 at depth 1, 20,491 at depth 3 (10 x 2,048 + L) |
@@ -345,7 +347,7 @@ The test suites give the figures below, on the RTL of this revision.
 | Abort placements against the run model | `make test-abort_d1`, `test-abort_d3` | 26 at each depth, all pass |
 | Functional reads checked under traffic | `make test-func_d1`, `test-func_d3` and their `_repair` suites | 1.1 to 2.5 million a test, no mismatch, hold window exact on all 136 macros |
 | Mutants (deliberate test bugs) of the memory BISR | `make mutants-bisr` | 29 killed, 1 waived as equivalent with its proof (`dv/mutants/mutants.tsv`), each row against the shortest test that kills it, in the CI run of this revision |
-| CI run from a clean clone with an empty HOME | `.ci/run` | passed in 3,452 s (57 min 32 s) on this 8-core machine, with layout and mutant runs outside CI sharing it for part of the time (aim 30 min, see the known issues) |
+| CI run from a clean clone with an empty HOME | `.ci/run` | passed in 21 min 29 s on 8 cores and 56 min 57 s held to 2 cores before the error logger joined CI, and in 28 min 37 s on 8 cores with it (see Running and the known issues) |
 
 Coverage of the unit suites under Verilator (`make coverage`) gives the
 figures below. Simulation-only blocks, constant functions and the defaults of
@@ -474,7 +476,7 @@ output in every cycle, every lookup mask and every register read included.
 
 | Figure | Target | Result |
 |---|---|---|
-| Tests of the logger | `make test-errlog` (suites of `dv/suites_errlog_*.mk`) | @ERRLOG_TESTS@ |
+| Tests of the logger | `make test-errlog` (suites of `dv/suites_errlog_*.mk`) | 89 passed, 0 failed, 13 suites (9 at the top, 4 unit suites of the tracker and the retire unit) |
 | Report at a port to the tracker update | `make test-errlog_top` | 6 cycles (specification 6) |
 | Report at a port to `retire_req_o`, threshold reached | `make test-errlog_top` | 11 cycles (specification 11) |
 | Lookup set to mask | `make test-errlog_top` | 2 cycles, and the retired way masked from the cycle in which its request rises |
@@ -500,7 +502,7 @@ Each open point is listed with its reason.
 | Issue | Reason and state |
 |---|---|
 | Coverage of the slice | The top scope of the coverage run (`make coverage-top`) is not met and stays outside CI, where `make coverage` measures the unit scope. The Verilator slice model of `make coverage-top` places collars on groups 0 to 4 only, because Verilator writes separate code for each of the 136 collars (about 730 MB of C++) and the whole slice ran at below 20 cycles a second. Its suites (`tap_tb`, `tap_reset_tb`, `repair_err_tb`, `review_d1`) test groups 0 to 4 only. With -O1 the model took 1,205 s to build on a loaded machine and ran at about 150 to 200 cycles a second, and `cov-tap_reset_tb` alone took 1,831 s. `make coverage-top` at `COV_JOBS=3` took 41 min 49 s with the model already built, far above the 10 minutes that the CI time allows it. Over that run and `cov-repair_err_tb`, `bgw_tap.sv` and `bgw_rst_sync.sv` reached 100% of lines and branches, but `c_tap_logic_reset_pending`, `c_tap_after_tap_reset` and `c_tap_reset_core_access` were not hit, and `bgw_pkg.sv` stayed under both targets because Verilator counted no arm of `bg_bit`, whose arms returned from inside the case. The function now assigns in its arms and returns once, and `make coverage` measures `bgw_pkg.sv` at 100%, but `make coverage-top` was not run again. `make coverage-top` therefore failed when it was last run. `make coverage-slice` (every suite of the memory BISR, collars on every group) has not been run. This was the second attempt at the slice's coverage. |
-| CI time | Both aims are met. `.ci/run` from a clean clone with an empty HOME passed in 21 min 29 s on 8 cores and in 56 min 57 s held to 2 cores, with 83 to 86 minutes of CPU time (see Running), within 30 and 90 minutes. The 2-core run was the second at that figure with the present CI. The first, 35 min 7 s and 66 CPU minutes, failed on mutant M01, whose row named a test that had failed only after earlier tests of its suite, and ran no unit coverage, because that target named the shared Verilator runtime before the include that defines it. Both were fixed, and `make coverage` with the M01 row alone then passed in 799 s on 2 cores. Other engineers' simulations shared the machine during every run, so the wall times are longer than on an idle machine. On 8 cores the analysis suite under coverage, about 8 minutes after its model's build, ends the run. Before this revision CI took 38 min 25 s and 284 CPU minutes on 8 cores. The error logger is not in CI yet. Its targets join the simulations phase through `ERRLOG_CI_TARGETS`, and this row and the table of Running are updated when they land. |
+| CI time | Both aims are met. `.ci/run` from a clean clone with an empty HOME passed in 21 min 29 s on 8 cores and in 56 min 57 s held to 2 cores, with 83 to 86 minutes of CPU time (see Running), within 30 and 90 minutes. The 2-core run was the second at that figure with the present CI. The first, 35 min 7 s and 66 CPU minutes, failed on mutant M01, whose row named a test that had failed only after earlier tests of its suite, and ran no unit coverage, because that target named the shared Verilator runtime before the include that defines it. Both were fixed, and `make coverage` with the M01 row alone then passed in 799 s on 2 cores. Other engineers' simulations shared the machine during every run, so the wall times are longer than on an idle machine. On 8 cores the analysis suite under coverage, about 8 minutes after its model's build, ends the run. Before this revision CI took 38 min 25 s and 284 CPU minutes on 8 cores. With the error logger's share (lint, elaboration and six proofs in the checks phase, 13 suites, 30 mutants and its coverage in the simulations phase) a run on 8 cores passed in 28 min 37 s with 117 CPU minutes, while `make coverage-top` shared the machine. The 2-core figure was not measured again with the logger's share. Scaled by CPU time from the 2-core run above it would be about 80 minutes, inside the 90 asked for and the 6,000 s limit of the simulations phase, but with less margin. |
 | Soft repair without retest after an abort | A retest already prepared or running when the first ABORT is taken is aborted, so its soft repair is not retested. Retests owed but not prepared still run before BUSY falls. The macros show `ABORTED`. A second ABORT drops the retests still owed, except one that a merge still pending at that moment queues afterwards, which then runs. The specification states both. |
 | APB transfer across a core reset | A transfer that is open when a core reset ends is performed after the reset. The specification states this. |
 | Random start state and X checks | The random start runs the design in two states, so an X inside it reads as 0 and the design's X assertions cannot fail in the RTL suites. Only the first test of a suite starts from the draw. The four-state start from X is checked on the netlist (`make gate-top`). |
