@@ -7,6 +7,7 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from lbist_env import TCK_PERIOD_PS, RunConfig, lbist_test
 from model import lbist_model as lm
 from model.lbist_model import REG, T0
+from tap_states import covering_walk
 from test_lbist_ctl import RESET_VALUE, TimedApb, by_edge, check_reset_values, configure, level, read_all
 from test_lbist_ctl_reset import (
     CORE_RESET_EDGES, begin_run, core_reset_at, every_phase, run_after, run_config,
@@ -200,54 +201,6 @@ async def tap_access_after_tap_reset(env):
 # TAP controller: every transition, a logic reset with an access pending, and
 # a request that a core reset leaves stale and a TAP reset withdraws
 # -----------------------------------------------------------------------------
-NEXT = {
-    "TLR": ("RTI", "TLR"),
-    "RTI": ("RTI", "SEL_DR"),
-    "SEL_DR": ("CAP_DR", "SEL_IR"),
-    "CAP_DR": ("SHIFT_DR", "EXIT1_DR"),
-    "SHIFT_DR": ("SHIFT_DR", "EXIT1_DR"),
-    "EXIT1_DR": ("PAUSE_DR", "UPD_DR"),
-    "PAUSE_DR": ("PAUSE_DR", "EXIT2_DR"),
-    "EXIT2_DR": ("SHIFT_DR", "UPD_DR"),
-    "UPD_DR": ("RTI", "SEL_DR"),
-    "SEL_IR": ("CAP_IR", "TLR"),
-    "CAP_IR": ("SHIFT_IR", "EXIT1_IR"),
-    "SHIFT_IR": ("SHIFT_IR", "EXIT1_IR"),
-    "EXIT1_IR": ("PAUSE_IR", "UPD_IR"),
-    "PAUSE_IR": ("PAUSE_IR", "EXIT2_IR"),
-    "EXIT2_IR": ("SHIFT_IR", "UPD_IR"),
-    "UPD_IR": ("RTI", "SEL_DR"),
-}
-
-
-def covering_walk(start="TLR"):
-    """TMS values that take every one of the 32 transitions at least once."""
-    todo = {(state, tms) for state in NEXT for tms in (0, 1)}
-    state = start
-    walk = []
-    while todo:
-        paths = {state: []}
-        frontier = [state]
-        found = None
-        while frontier and found is None:
-            following = []
-            for here in frontier:
-                for tms in (0, 1):
-                    if (here, tms) in todo:
-                        found = paths[here] + [tms]
-                        break
-                    there = NEXT[here][tms]
-                    if there not in paths:
-                        paths[there] = paths[here] + [tms]
-                        following.append(there)
-                if found is not None:
-                    break
-            frontier = following
-        for tms in found:
-            todo.discard((state, tms))
-            walk.append(tms)
-            state = NEXT[state][tms]
-    return walk, state
 
 
 async def idcode_from_tlr(env):

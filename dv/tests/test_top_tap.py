@@ -11,6 +11,7 @@ from cocotbext.jtag import JTAGBus, JTAGDevice, JTAGDriver
 from model import repair_model as rm
 from model.march_model import FAULT_STUCK1, Fault, parse_program
 from slice_env import CLK_PERIOD_PS, SliceEnv
+from tap_states import NEXT, covering_walk
 
 # TCK is twelve core cycles, so the two clocks keep one phase for the whole run
 TCK_PERIOD_PS = 12 * CLK_PERIOD_PS
@@ -29,60 +30,6 @@ SHORT = parse_program("""
     up col r0 w1
     up col r1
 """)
-
-# -----------------------------------------------------------------------------
-# IEEE 1149.1 controller states
-# -----------------------------------------------------------------------------
-NEXT = {
-    "TLR": ("RTI", "TLR"),
-    "RTI": ("RTI", "SEL_DR"),
-    "SEL_DR": ("CAP_DR", "SEL_IR"),
-    "CAP_DR": ("SHIFT_DR", "EXIT1_DR"),
-    "SHIFT_DR": ("SHIFT_DR", "EXIT1_DR"),
-    "EXIT1_DR": ("PAUSE_DR", "UPD_DR"),
-    "PAUSE_DR": ("PAUSE_DR", "EXIT2_DR"),
-    "EXIT2_DR": ("SHIFT_DR", "UPD_DR"),
-    "UPD_DR": ("RTI", "SEL_DR"),
-    "SEL_IR": ("CAP_IR", "TLR"),
-    "CAP_IR": ("SHIFT_IR", "EXIT1_IR"),
-    "SHIFT_IR": ("SHIFT_IR", "EXIT1_IR"),
-    "EXIT1_IR": ("PAUSE_IR", "UPD_IR"),
-    "PAUSE_IR": ("PAUSE_IR", "EXIT2_IR"),
-    "EXIT2_IR": ("SHIFT_IR", "UPD_IR"),
-    "UPD_IR": ("RTI", "SEL_DR"),
-}
-
-
-def covering_walk(start="TLR"):
-    """TMS values that take every one of the 32 transitions at least once."""
-    todo = {(state, tms) for state in NEXT for tms in (0, 1)}
-    state = start
-    walk = []
-    while todo:
-        # breadth-first search to the nearest untaken transition
-        paths = {state: []}
-        frontier = [state]
-        found = None
-        while frontier and found is None:
-            following = []
-            for here in frontier:
-                for tms in (0, 1):
-                    if (here, tms) in todo:
-                        found = paths[here] + [tms]
-                        break
-                    there = NEXT[here][tms]
-                    if there not in paths:
-                        paths[there] = paths[here] + [tms]
-                        following.append(there)
-                if found is not None:
-                    break
-            frontier = following
-        for tms in found:
-            todo.discard((state, tms))
-            walk.append(tms)
-            state = NEXT[state][tms]
-    return walk
-
 
 # -----------------------------------------------------------------------------
 # TAP access
@@ -416,7 +363,7 @@ async def test_state_walk(dut):
     problems = []
 
     # from Test-Logic-Reset, tdi held at 1 so that every IR update selects BYPASS
-    walk = covering_walk("TLR")
+    walk, _ = covering_walk("TLR")
     state = "TLR"
     visited = {"TLR"}
     for i, tms in enumerate(walk):
