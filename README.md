@@ -501,7 +501,7 @@ Each open point is listed with its reason.
 
 | Issue | Reason and state |
 |---|---|
-| Coverage of the slice | The top scope of the coverage run (`make coverage-top`) is not met and stays outside CI, where `make coverage` measures the unit scope. The Verilator slice model of `make coverage-top` places collars on groups 0 to 4 only, because Verilator writes separate code for each of the 136 collars (about 730 MB of C++) and the whole slice ran at below 20 cycles a second. Its suites (`tap_tb`, `tap_reset_tb`, `repair_err_tb`, `review_d1`) test groups 0 to 4 only. With -O1 the model took 1,205 s to build on a loaded machine and ran at about 150 to 200 cycles a second, and `cov-tap_reset_tb` alone took 1,831 s. `make coverage-top` at `COV_JOBS=3` took 41 min 49 s with the model already built, far above the 10 minutes that the CI time allows it. Over that run and `cov-repair_err_tb`, `bgw_tap.sv` and `bgw_rst_sync.sv` reached 100% of lines and branches, but `c_tap_logic_reset_pending`, `c_tap_after_tap_reset` and `c_tap_reset_core_access` were not hit, and `bgw_pkg.sv` stayed under both targets because Verilator counted no arm of `bg_bit`, whose arms returned from inside the case. The function now assigns in its arms and returns once, and `make coverage` measures `bgw_pkg.sv` at 100%, but `make coverage-top` was not run again. `make coverage-top` therefore failed when it was last run. `make coverage-slice` (every suite of the memory BISR, collars on every group) has not been run. This was the second attempt at the slice's coverage. |
+| Coverage of the slice | `make coverage-top` (the unit suites with the slice suites `tap_tb`, `tap_reset_tb`, `repair_err_tb` and `review_d1`, whose Verilator slice model places collars on groups 0 to 4 only) stays outside CI. It was run once on the RTL of this revision, in about 38 minutes with its model build at 3 jobs, and failed: lines and branches pass, 2,474 of 2,488 lines (99.4%) and 907 of 925 branches (98.1%), every file at 91.8% or more, `bgw_tap.sv` and `bgw_tap_core.sv` included, but two cover points of the TAP and the top, `c_tap_logic_reset_pending` and `c_tap_after_tap_reset`, were not hit, so the target fails. `bgw_top.sv` has no procedural code and no points. Verilator writes separate code for each of the 136 collars (about 730 MB of C++) and ran the whole slice at below 20 cycles a second, which is why the model holds five groups and why `make coverage-slice` (every suite, collars on every group) has not been run. This was the third attempt at the slice's coverage. |
 | CI time | Both aims are met. `.ci/run` from a clean clone with an empty HOME passed in 21 min 29 s on 8 cores and in 56 min 57 s held to 2 cores, with 83 to 86 minutes of CPU time (see Running), within 30 and 90 minutes. The 2-core run was the second at that figure with the present CI. The first, 35 min 7 s and 66 CPU minutes, failed on mutant M01, whose row named a test that had failed only after earlier tests of its suite, and ran no unit coverage, because that target named the shared Verilator runtime before the include that defines it. Both were fixed, and `make coverage` with the M01 row alone then passed in 799 s on 2 cores. Other engineers' simulations shared the machine during every run, so the wall times are longer than on an idle machine. On 8 cores the analysis suite under coverage, about 8 minutes after its model's build, ends the run. Before this revision CI took 38 min 25 s and 284 CPU minutes on 8 cores. With the error logger's share (lint, elaboration and six proofs in the checks phase, 13 suites, 30 mutants and its coverage in the simulations phase) a run on 8 cores passed in 28 min 37 s with 117 CPU minutes, while `make coverage-top` shared the machine. The 2-core figure was not measured again with the logger's share. Scaled by CPU time from the 2-core run above it would be about 80 minutes, inside the 90 asked for and the 6,000 s limit of the simulations phase, but with less margin. |
 | Soft repair without retest after an abort | A retest already prepared or running when the first ABORT is taken is aborted, so its soft repair is not retested. Retests owed but not prepared still run before BUSY falls. The macros show `ABORTED`. A second ABORT drops the retests still owed, except one that a merge still pending at that moment queues afterwards, which then runs. The specification states both. |
 | APB transfer across a core reset | A transfer that is open when a core reset ends is performed after the reset. The specification states this. |
