@@ -265,7 +265,7 @@ carries over.
 |---|---|---|---|
 | 2 (cores 6 and 7) | `git clone REPO ci && cd ci && HOME=$(mktemp -d) CI=true /usr/bin/time -v taskset -c 6,7 bash .ci/run` | 56 min 57 s (checks 447 s, simulations 2,964 s) | 82 min 54 s (4,828 s user, 146 s sys) |
 | 8 | `git clone REPO ci && cd ci && HOME=$(mktemp -d) CI=true /usr/bin/time -v bash .ci/run` | 21 min 29 s (checks 188 s, simulations 1,095 s) | 85 min 32 s (4,985 s user, 147 s sys) |
-| 8, with the error logger | the same | 28 min 37 s (checks 335 s, simulations 1,375 s), while `make coverage-top` ran beside it | 117 min 10 s (6,821 s user, 209 s sys) |
+| 8, with the error logger | the same | 24 min 43 s (checks 338 s, simulations 1,138 s), with `make coverage-top` beside it for its first 16 minutes | 112 min 46 s (6,543 s user, 223 s sys) |
 
 Outside CI run `make synth` (synthesis of the top, the units and the collars),
 `make synth-lbist` and `make synth-errlog` (synthesis of the logic test
@@ -347,7 +347,7 @@ The test suites give the figures below, on the RTL of this revision.
 | Abort placements against the run model | `make test-abort_d1`, `test-abort_d3` | 26 at each depth, all pass |
 | Functional reads checked under traffic | `make test-func_d1`, `test-func_d3` and their `_repair` suites | 1.1 to 2.5 million a test, no mismatch, hold window exact on all 136 macros |
 | Mutants (deliberate test bugs) of the memory BISR | `make mutants-bisr` | 29 killed, 1 waived as equivalent with its proof (`dv/mutants/mutants.tsv`), each row against the shortest test that kills it, in the CI run of this revision |
-| CI run from a clean clone with an empty HOME | `.ci/run` | passed in 21 min 29 s on 8 cores and 56 min 57 s held to 2 cores before the error logger joined CI, and in 28 min 37 s on 8 cores with it (see Running and the known issues) |
+| CI run from a clean clone with an empty HOME | `.ci/run` | passed in 21 min 29 s on 8 cores and 56 min 57 s held to 2 cores before the error logger joined CI, and in 24 min 43 s on 8 cores with it (see Running and the known issues) |
 
 Coverage of the unit suites under Verilator (`make coverage`) gives the
 figures below. Simulation-only blocks, constant functions and the defaults of
@@ -502,7 +502,7 @@ Each open point is listed with its reason.
 | Issue | Reason and state |
 |---|---|
 | Coverage of the slice | `make coverage-top` (the unit suites with the slice suites `tap_tb`, `tap_reset_tb`, `repair_err_tb` and `review_d1`, whose Verilator slice model places collars on groups 0 to 4 only) stays outside CI. It was run once on the RTL of this revision, in about 38 minutes with its model build at 3 jobs, and failed: lines and branches pass, 2,474 of 2,488 lines (99.4%) and 907 of 925 branches (98.1%), every file at 91.8% or more, `bgw_tap.sv` and `bgw_tap_core.sv` included, but two cover points of the TAP and the top, `c_tap_logic_reset_pending` and `c_tap_after_tap_reset`, were not hit, so the target fails. `bgw_top.sv` has no procedural code and no points. Verilator writes separate code for each of the 136 collars (about 730 MB of C++) and ran the whole slice at below 20 cycles a second, which is why the model holds five groups and why `make coverage-slice` (every suite, collars on every group) has not been run. This was the third attempt at the slice's coverage. |
-| CI time | Both aims are met. `.ci/run` from a clean clone with an empty HOME passed in 21 min 29 s on 8 cores and in 56 min 57 s held to 2 cores, with 83 to 86 minutes of CPU time (see Running), within 30 and 90 minutes. The 2-core run was the second at that figure with the present CI. The first, 35 min 7 s and 66 CPU minutes, failed on mutant M01, whose row named a test that had failed only after earlier tests of its suite, and ran no unit coverage, because that target named the shared Verilator runtime before the include that defines it. Both were fixed, and `make coverage` with the M01 row alone then passed in 799 s on 2 cores. Other engineers' simulations shared the machine during every run, so the wall times are longer than on an idle machine. On 8 cores the analysis suite under coverage, about 8 minutes after its model's build, ends the run. Before this revision CI took 38 min 25 s and 284 CPU minutes on 8 cores. With the error logger's share (lint, elaboration and six proofs in the checks phase, 13 suites, 30 mutants and its coverage in the simulations phase) a run on 8 cores passed in 28 min 37 s with 117 CPU minutes, while `make coverage-top` shared the machine. The 2-core figure was not measured again with the logger's share. Scaled by CPU time from the 2-core run above it would be about 80 minutes, inside the 90 asked for and the 6,000 s limit of the simulations phase, but with less margin. |
+| CI time | Both aims are met. `.ci/run` from a clean clone with an empty HOME passed in 21 min 29 s on 8 cores and in 56 min 57 s held to 2 cores, with 83 to 86 minutes of CPU time (see Running), within 30 and 90 minutes. The 2-core run was the second at that figure with the present CI. The first, 35 min 7 s and 66 CPU minutes, failed on mutant M01, whose row named a test that had failed only after earlier tests of its suite, and ran no unit coverage, because that target named the shared Verilator runtime before the include that defines it. Both were fixed, and `make coverage` with the M01 row alone then passed in 799 s on 2 cores. Other engineers' simulations shared the machine during every run, so the wall times are longer than on an idle machine. On 8 cores the analysis suite under coverage, about 8 minutes after its model's build, ends the run. Before this revision CI took 38 min 25 s and 284 CPU minutes on 8 cores. With the error logger's share (lint, elaboration and six proofs in the checks phase, 13 suites, 30 mutants and its coverage in the simulations phase) the last run on 8 cores passed in 24 min 43 s with 113 CPU minutes, with `make coverage-top` sharing the machine for part of it. The 2-core figure was not measured again with the logger's share. Scaled by CPU time from the 2-core run above it would be about 77 minutes, inside the 90 asked for and the 6,000 s limit of the simulations phase, but with less margin. |
 | Soft repair without retest after an abort | A retest already prepared or running when the first ABORT is taken is aborted, so its soft repair is not retested. Retests owed but not prepared still run before BUSY falls. The macros show `ABORTED`. A second ABORT drops the retests still owed, except one that a merge still pending at that moment queues afterwards, which then runs. The specification states both. |
 | APB transfer across a core reset | A transfer that is open when a core reset ends is performed after the reset. The specification states this. |
 | Random start state and X checks | The random start runs the design in two states, so an X inside it reads as 0 and the design's X assertions cannot fail in the RTL suites. Only the first test of a suite starts from the draw. The four-state start from X is checked on the netlist (`make gate-top`). |
