@@ -61,6 +61,10 @@ CI_UNIT_SUITES := \
 # Bypass and broken chain                   ci_lbist_tester   bypass_stream_and_broken_chain
 # LR-5, LR-7                                encode-rate       (CI check)
 # LR-8                                      model-check       (CI check)
+# Error logger
+# Every feature, EL-1 to EL-5               every suite of ERRLOG_SUITES (dv/errlog.mk), the
+#                                           findings in errlog_review; only errlog_long is left
+#                                           to make regress
 #
 # Top-level suites whose tests run in CI only through the rows above, and in
 # full only under make regress:
