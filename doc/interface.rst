@@ -340,10 +340,13 @@ Each slot stores the faults of its macro's session in eight parent entries and
   include every stored parent fault and child, also on committed lines. A row
   or I/O is committed only by a report that adds a new fault on it, and a
   report whose row is committed by the count rule has no I/O judged.
-- A commit frees every child on the committed line.
-- New faults are placed one at a time by ascending I/O. A fault on a parent's
-  row becomes that parent's row child, else one on a parent's I/O becomes an
-  I/O child, else it becomes a parent.
+- A commit frees every child on the committed line. A committed line with no
+  parent on it takes a new line-only parent entry, which holds no fault and
+  counts in no line count.
+- A report whose row is committed stores none of its faults. Otherwise its
+  new faults off the committed I/Os are placed one at a time by ascending I/O.
+  A fault on a parent's row becomes that parent's row child, else one on a
+  parent's I/O becomes an I/O child, else it becomes a parent.
 - The steps of a report are taken in the order row commit, I/O commits by
   ascending I/O, then placements, and within a commit the number of committed
   lines is checked before an entry is taken. The first step that commits more
@@ -517,7 +520,8 @@ still free, and a retest that finds new faults is analyzed and repaired again.
 A merge that ends with an error queues no retest, and the run goes on. With
 ``REPAIR_EN`` clear, outcomes are recorded and nothing is applied.
 ``SUMMARY.RETESTS`` counts the retest sessions started. ``STATUS.GROUP`` takes
-a session's group at its first operation.
+a session's group at its first operation, so a session without operations
+(``BG_MASK = 0``) leaves it unchanged.
 
 The outcome codes kept per macro are listed below.
 
@@ -629,6 +633,10 @@ It then sets ``bisr_done_o``, sets ``bisr_pass_o`` to ``STATUS.PASS``, and sets
 ``bisr_pass_o`` hold until the next core reset. Without ``boot_en_i`` both stay
 low.
 
+Unlike an accepted ``RUN``, the run of the boot sequence clears nothing, so
+``ERROR`` keeps the first error of the whole sequence, that of its fuse load
+included.
+
 7 Repair delivery
 =================
 
@@ -657,7 +665,9 @@ A chain update shifts the group's 608 bits twice, slot 0 bit 0 first and slot
 7 bit 75 last. The bits returned during the second pass must equal those
 shifted in during the first, or the update ends with error ``CHAIN`` and no
 update strobe. Otherwise ``rep_update_o[g]`` pulses once after the second pass.
-A ``CHAIN`` error ends the command at once, and every chain not yet updated
+A ``CHAIN`` error in a merge ends no command and queues no retest, and the
+group's chain stays out of step (section 6.4). In a fuse load a ``CHAIN``
+error ends the command at once, and every chain not yet updated
 stays out of step, so the next preparation of its group shifts it again. A
 preparation whose chain update fails starts no session.
 
@@ -714,11 +724,12 @@ The first entry appended is the one after the last non-empty entry. An entry is
 written in two steps. First every bit of the entry except its kind bits is
 programmed, one request per fuse word that the entry touches, and read back.
 Then the kind bits are programmed in one final request and read back. The slot's
-fused flag is set only when every bit of the entry reads as written. On a
-mismatch, every bit of the entry is programmed, making it kind 3 and bad, and
-the slot is retried once in the next entry. A second mismatch or a full store
-stops programming with the error ``FUSE_VERIFY`` or ``FUSE_FULL`` and leaves the
-remaining slots unfused.
+fused flag is set only when every bit of the entry reads as written. A
+mismatch in either step programs every bit of the entry at once, making it
+kind 3 and bad, so an entry whose body mismatched gets no kind step of its
+own. The slot is then retried once in the next entry. A second mismatch or a
+full store stops programming with the error ``FUSE_VERIFY`` or ``FUSE_FULL``
+and leaves the remaining slots unfused.
 
 The body is programmed with one request per fuse word the entry touches, in
 ascending word order, and every programmed word is read back before the next
