@@ -134,7 +134,7 @@ shorter than that may be missed. The warm reset clears the following state at
 - the APB slave, so that ``pready_o`` is low from ``W0`` to ``W1``.
 
 The warm reset leaves the sticky state as it was: the event log with its
-pointers and ``LOST_EVENTS``, the ten port counters, ``UNTRACKED`` and
+staging queue, pointers and ``LOST_EVENTS``, the ten port counters, ``UNTRACKED`` and
 ``STALE_ACKS``, the time base, the first-error registers, ``IRQ_STATUS``, the
 tracker with its candidates and its insert in progress, and the retired-line
 table. A software command that the insert stage has taken before ``W0``
@@ -272,7 +272,9 @@ leak. At a tick every non-zero count is decreased by one. A counting or parked
 entry whose count is zero after the tick is freed, unless a report updates it
 at that edge. A report and a tick on one entry at one edge both apply, the
 tick first: count = min(15, max(count - 1, 0) + repeat count). A write of
-``LEAK_PERIOD`` gives no tick at its own performing edge.
+``LEAK_PERIOD`` gives no tick at its own performing edge. A tick that falls at
+``W0`` still applies, although the warm reset clears the leak counter at that
+edge.
 
 The changes at one edge apply in this order:
 
@@ -308,8 +310,9 @@ candidate is never dropped, a warm reset included.
 The tracker gives the log one event at the update of each report that
 allocates an entry, replaces one (flag ``REPLACED``), is uncorrectable on an
 entry that is counting or pending, or is untracked (flag ``UNTRACKED``). An
-untracked report is not logged when its line is that of the last untracked
-report logged. A correctable hit, and any report on a parked entry, gives no
+untracked report gives no event when its line is that of the last untracked
+report whose event the tracker gave to the log, whether or not the log then
+kept it. A correctable hit, and any report on a parked entry, gives no
 event. An event carries the queue entry's report fields and repeat count, its
 port, and the ``INJECTED`` flag of an injection.
 
@@ -417,8 +420,9 @@ one cycle later than its withdrawal edge.
 The stamp of an event is the time base in the cycle that starts at the edge it
 records: the tracker update for an error event, the insert stage's result
 edge for ``RETIRE`` and ``REFUSED``, and the withdrawal edge for ``TIMEOUT``.
-The time base counts edges from the end of the power-on reset and is never
-cleared by the warm reset.
+The time base reads 0 in cycle ``R``, the first after the power-on reset's
+release, counts every edge from then on and is never cleared by the warm
+reset.
 
 The oldest event is shown in ``LOG_HEAD0`` to ``LOG_HEAD4`` while
 ``LOG_STATUS.HEAD_VALID`` is set, and these registers read as zero while it is
@@ -502,7 +506,7 @@ Address     Register            Access  Reset            Fields
 0x600       ``TABLE_INDEX``     RW      0                5:0 table entry shown in ``TABLE_DATA``
 0x604       ``TABLE_DATA``      RO      -                31 ``VALID``, 30 ``OWED``, 29 ``OUTSTANDING``,
                                                          28 ``UNACKED``, 26:16 set, 15:12 way,
-                                                         9:8 reason
+                                                         9:8 reason, zero for an empty entry
 0x608       ``TRACK_INDEX``     RW      0                4:0 tracker entry shown in ``TRACK_DATA``
 0x60C       ``TRACK_DATA``      RO      -                29:28 state, 26:16 set, 15:12 way, 3:0 count
 ==========  ==================  ======  ===============  ===================================================
