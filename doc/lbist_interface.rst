@@ -268,8 +268,8 @@ edge computes
 ``M' = ((M << 1) mod 2^64) XOR (M[63] ? 0x1B : 0) XOR d``
 
 which is multiplication by ``x`` modulo ``x^64 + x^4 + x^3 + x + 1`` plus the
-input. The MISR compacts only at the unload pulses of an LBIST run, is
-cleared by the init pulse, and holds at every other edge.
+input. The MISR compacts only at scan clock pulses in the unload phases of an
+LBIST run, is cleared by the init pulse, and holds at every other edge.
 
 In compressed mode ``tester_so_o[g]`` is the XOR of ``m[32g]`` to
 ``m[32g+31]``. In bypass mode ``tester_so_o[g] = chain_so_i[32g+31]`` and the
@@ -527,11 +527,12 @@ MISR as the compacting pulses up to edge ``R`` left it, and it holds from
 ``R`` until the init pulse of a later run. The value is not a signature of
 the run, and ``EXPECT`` is not compared with it. With ``R`` before ``e0+4``,
 the quiesce wait included, the MISR keeps its value from before the run.
-With ``R`` from ``e0+4`` up to the edge before pattern ``p``'s first unload
-pulse, it holds the interval signature after pattern ``p-1`` (section 5.2),
-zero for ``p = 1``. With ``R`` at or after an unload pulse, it also holds
-the outputs of the chains of the slice in reset compacted at the unload
-pulses up to ``R``.
+With ``R`` from ``e0+4`` up to the edge before pattern ``p``'s unload phase,
+it holds the interval signature after pattern ``p-1`` (section 5.2), zero for
+``p = 1``. With ``R`` in that unload phase, it also holds the chain outputs
+compacted in the phase up to ``R``. After the slice reset falls, the MISR
+compacts at every scan clock pulse of an unload phase up to ``R``, the
+slice's functional clock pulses included.
 
 The core sees the slice reset through a synchronizer. It acts on the reset at
 the core edges from the third after ``slice_rst_ni`` falls to the fourth
