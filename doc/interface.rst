@@ -281,7 +281,7 @@ Complement      ``i / 2`` for even ``i``, ``(N - 1) - i / 2`` for odd ``i``
 
 Order code 3 is reserved and behaves as column fast. With ``BG_MASK = 0`` a
 session has no operation, and its only request is its marker (``active = 1``,
-``valid = 0``, ``eos = 1``), so ``CYCLES = L``.
+``valid = 0``, ``eos = 1``).
 
 When the engine is idle, a session's first operation is on ``test_req_o`` in
 the cycle after the scheduler starts it. A session started while another runs
@@ -298,6 +298,8 @@ The number of operations of a session is
 register holds the last session's length, counted from the cycle in which its
 first operation is on ``test_req_o`` up to and including the cycle in which its
 marker is on ``fail_i``.
+A session without operations is counted from the cycle after its marker is on
+``test_req_o``, so it gives ``CYCLES = L`` whatever ran before it.
 
 .. math::
 

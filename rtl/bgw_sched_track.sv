@@ -30,12 +30,15 @@ module bgw_sched_track
   // Free-running time base
   // ---------------------------------------------------------------------------
   logic [StampW-1:0] now_q;
+  logic [StampW-1:0] now_next;
+
+  assign now_next = now_q + StampW'(1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       now_q <= '0;
     end else begin
-      now_q <= now_q + StampW'(1);
+      now_q <= now_next;
     end
   end
 
@@ -43,12 +46,25 @@ module bgw_sched_track
   // First operation of a session
   // ---------------------------------------------------------------------------
   logic              in_session_q;
+  logic              marker_only;
   logic [StampW-1:0] stamp_q;
   logic [StampW-1:0] stamp_now;
 
   assign first_op_o   = test_req_i.valid && !in_session_q;
   assign req_marker_o = test_req_i.eos;
-  assign stamp_now    = first_op_o ? now_q : stamp_q;
+  assign marker_only  = test_req_i.eos && !test_req_i.valid && !in_session_q;
+
+  // A session without operations is stamped one ahead of its marker's cycle,
+  // so that its count comes out as the return latency alone.
+  always_comb begin
+    if (first_op_o) begin
+      stamp_now = now_q;
+    end else if (marker_only) begin
+      stamp_now = now_next;
+    end else begin
+      stamp_now = stamp_q;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -147,6 +163,7 @@ module bgw_sched_track
   // ---------------------------------------------------------------------------
   `BGW_ASSERT(a_stamp_no_overflow, push && !pop |-> count_q < 2'(Depth), clk_i, rst_ni)
   `BGW_ASSERT(a_marker_has_stamp, ret_marker |-> count_q != '0, clk_i, rst_ni)
+  `BGW_ASSERT(a_marker_only_stamp, marker_only |=> fifo_q[$past(wr_ptr_q)] == now_q, clk_i, rst_ni)
   `BGW_ASSERT(a_marker_slots_agree, ret_marker |-> (fail_i[0].eos && fail_i[NumSlots-1].eos),
               clk_i, rst_ni)
   `BGW_ASSERT_KNOWN(a_cycles_known, cycles_o, clk_i, rst_ni)

@@ -140,6 +140,11 @@ with the session's marker and is taken out when the marker returns on
 distance from the first operation to the returned marker, both cycles
 included. An abort marker leaves ``CYCLES`` unchanged.
 
+A marker with no operation of its session before it (``BG_MASK = 0``) is
+stamped with the counter's next value, which is the value the counter holds
+in the cycle after the marker. The count of such a session is then the
+return latency alone, whatever ran before it.
+
 2.4 Abort
 ---------
 
@@ -223,7 +228,9 @@ access rules and the read multiplexer lie between the request registers and
 the response registers and write enables of the next cycle.
 The cycle count subtracts in the cycle after the
 marker returns and the time base only increments, so no path holds more than
-one 32-bit adder.
+one 32-bit adder. The stamp of a session without operations takes the
+increment's result through the stamp multiplexer, ahead of the stamp queue's
+registers, and never reaches the subtraction.
 
 A synthesis run of ``bgw_regs`` alone at the ASAP7 slow corner (RVT cells)
 with the block's constraints (1,667 ps clock, 500 ps input and output delays on

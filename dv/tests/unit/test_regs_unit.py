@@ -846,6 +846,47 @@ async def test_cycles_march_c(dut):
 
 
 @cocotb.test()
+async def test_cycles_marker_only(dut):
+    """Sessions without operations count the return latency alone."""
+    env = await setup(dut)
+    await release(dut)
+    apb = Apb(dut)
+    await program_one_read(apb)
+
+    # Nothing ran since reset
+    await apb.write(BG_MASK, 0)
+    await apb.write(GROUP_MASK, 1 << 5)
+    await apb.write(CMD, CMD_RUN)
+    status = await wait_idle(dut, apb, 100)
+    assert status & ST_DONE and status & ST_PASS
+    assert await apb.read(CYCLES) == RETURN_LAT
+    assert (status >> 8) & 0x1F == 0
+    assert env.first_ops == []
+    assert [m[1:] for m in env.markers] == [(5, 0)]
+
+    # After a session with operations
+    await apb.write(BG_MASK, 1)
+    await apb.write(GROUP_MASK, 1 << 3)
+    await apb.write(CMD, CMD_RUN)
+    await wait_idle(dut, apb, 200)
+    assert await apb.read(CYCLES) == DATA_WORDS + RETURN_LAT
+    for _ in range(300):
+        await RisingEdge(dut.clk_i)
+
+    # Two in one run; the group of the last first operation stays
+    await apb.write(BG_MASK, 0)
+    await apb.write(GROUP_MASK, (1 << 7) | (1 << 9))
+    await apb.write(CMD, CMD_RUN)
+    status = await wait_idle(dut, apb, 100)
+    assert status & ST_DONE and status & ST_PASS
+    assert await apb.read(CYCLES) == RETURN_LAT
+    assert (status >> 8) & 0x1F == 3
+    assert [g for _, g in env.first_ops] == [3]
+    assert [m[1:] for m in env.markers] == [(5, 0), (3, 0), (7, 0), (9, 0)]
+    check_env(env)
+
+
+@cocotb.test()
 async def test_boot(dut):
     """Boot: busy from the first cycle, load, then all 17 groups with repair."""
     def merge_status(group, count, apply):
