@@ -663,6 +663,15 @@ A ``CHAIN`` error ends the command at once, and every chain not yet updated
 stays out of step, so the next preparation of its group shifts it again. A
 preparation whose chain update fails starts no session.
 
+Such a preparation writes no free spares into collection, so no bank is opened
+and nothing of its group is analyzed or merged. The macros of the group keep
+their outcome codes, and the group's chain stays out of step. The run goes on
+with the next group of the mask or the next queued retest as if the group had
+not been in the mask, and a session already running is analyzed and merged as
+usual. The run then ends normally with the error, and ``STATUS.PASS`` (and
+``bisr_pass_o`` after a boot) stays clear because a group of the run was not
+tested.
+
 7.3 Fuse array interface
 ------------------------
 

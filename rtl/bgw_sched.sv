@@ -115,6 +115,7 @@ module bgw_sched
   logic         [   RetestCntW-1:0] retest_cnt_q;
   logic         [   RetestSatW-1:0] retest_run_q;
   logic                             run_irreparable_q;
+  logic                             run_untested_q;
 
   logic                             done_q;
   logic                             pass_q;
@@ -240,6 +241,7 @@ module bgw_sched
   logic want_prepare;
   logic issue;
   logic start_fire;
+  logic prep_fail;
 
   assign rep_done   = rep_done_i && ((rep_state_q == RepWait) ||
                                      ((rep_state_q == RepReq) && rep_cmd_ready_i));
@@ -256,7 +258,10 @@ module bgw_sched
   assign issue = (rep_state_q == RepIdle)
               && (want_load || want_program || want_close || want_prepare);
 
-  assign prep_push = rep_done && (rep_cmd_q == RepCmdPrepare);
+  // A preparation that failed its chain update opened no bank, so its group
+  // is left out of the run as if it had not been in the mask.
+  assign prep_fail = rep_done && (rep_cmd_q == RepCmdPrepare) && rep_status_i.err;
+  assign prep_push = rep_done && (rep_cmd_q == RepCmdPrepare) && !rep_status_i.err;
   assign closed_pop = rep_done && ((rep_cmd_q == RepCmdMerge) || (rep_cmd_q == RepCmdAbort));
 
   // ---------------------------------------------------------------------------
@@ -295,7 +300,7 @@ module bgw_sched
   // A leftover session is aborted in the cycle the engine takes it, so the
   // engine issues none of its operations
   assign clean_fire = (abort_state_q == AbortCleanStart) && start_fire;
-  assign abort_o    = ((abort_state_q == AbortPulse) && live_now) || clean_fire;
+  assign abort_o = ((abort_state_q == AbortPulse) && live_now) || clean_fire;
 
   // ---------------------------------------------------------------------------
   // End of a command
@@ -610,6 +615,7 @@ module bgw_sched
       sum_fault_q       <= 1'b0;
       sum_repaired_q    <= 1'b0;
       run_irreparable_q <= 1'b0;
+      run_untested_q    <= 1'b0;
       bisr_done_q       <= 1'b0;
       bisr_pass_q       <= 1'b0;
     end else begin
@@ -624,6 +630,10 @@ module bgw_sched
         sum_fault_q       <= 1'b0;
         sum_repaired_q    <= 1'b0;
         run_irreparable_q <= 1'b0;
+        run_untested_q    <= 1'b0;
+      end
+      if (prep_fail) begin
+        run_untested_q <= 1'b1;
       end
       if (image_refused_i) begin
         err_code_q  <= ErrImageValid;
@@ -642,12 +652,12 @@ module bgw_sched
         done_q    <= 1'b1;
         aborted_q <= abort_q;
         if (run_finish && !abort_q) begin
-          pass_q <= !run_irreparable_q;
+          pass_q <= !run_irreparable_q && !run_untested_q;
         end
         if (boot_q) begin
           boot_done_q <= 1'b1;
           bisr_done_q <= 1'b1;
-          bisr_pass_q <= run_finish && !abort_q && !run_irreparable_q;
+          bisr_pass_q <= run_finish && !abort_q && !run_irreparable_q && !run_untested_q;
         end
       end
     end
@@ -692,6 +702,12 @@ module bgw_sched
   `BGW_ASSERT(a_closed_no_overflow,
               prep_pop && !closed_pop |-> closed_cnt_q < QueueCntW'(QueueDepth), clk_i, rst_ni)
   `BGW_ASSERT(a_marker_has_session, ret_session |-> prep_cnt_q != '0, clk_i, rst_ni)
+  `BGW_ASSERT(a_failed_prepare_no_start, prep_fail |=> !start_valid_o, clk_i, rst_ni)
+  // Every prepared session waits for the engine, runs or has its marker in flight
+  `BGW_ASSERT(
+      a_prepared_sessions_accounted,
+      (mode_q == ModeRun) && !abort_q |-> prep_cnt_q == 2'(2'(start_pending_q) + live_q + (req_cnt_q - ret_cnt_q)),
+      clk_i, rst_ni)
   `BGW_ASSERT(a_marker_once_per_slot, (eos_i & eos_seen_q) == '0, clk_i, rst_ni)
   `BGW_ASSERT(
       a_retest_bound,
@@ -707,6 +723,7 @@ module bgw_sched
 
   `BGW_COVER(c_back_to_back_start, start_fire && march_busy_i, clk_i, rst_ni)
   `BGW_COVER(c_retest_queued, queue_retest, clk_i, rst_ni)
+  `BGW_COVER(c_prepare_failed_in_session, prep_fail && march_busy_i, clk_i, rst_ni)
   `BGW_COVER(c_abort_cleanup, clean_enter, clk_i, rst_ni)
   `BGW_COVER(c_abort_retest, abort_retest && start_fire, clk_i, rst_ni)
 

@@ -107,8 +107,14 @@ A run visits the groups of ``GROUP_MASK`` in ascending order. A group is
 prepared when all of the following hold: no command is in flight at the repair
 unit, no start is waiting for the engine, fewer than two prepared sessions are
 still open, every closed session has been merged, and ``idle_free_i`` is high
-on all eight slots. ``Prepare(g)`` is then issued, and on its ``done_i`` the
-session is offered to the engine on ``start_valid_o``. The engine takes one
+on all eight slots. ``Prepare(g)`` is then issued, and on its ``done_i``
+without an error the session is offered to the engine on ``start_valid_o``.
+
+A ``Prepare`` that ends with an error has failed its chain update and opened
+no collection bank. The session is then neither queued nor offered to the
+engine, and the next group or queued retest is prepared as if ``g`` had not
+been in the mask. The error is kept in ``ERROR`` like any other, and a flag
+of the run keeps ``PASS`` and ``bisr_pass_o`` clear at its end. The engine takes one
 start while a session runs, so the next group is prepared and started during
 the current session and follows it with no idle cycle.
 
@@ -126,8 +132,8 @@ retest sessions handed to the engine, saturating at 255.
 Every retest round consumes at least one spare of the group, so a group is
 retested at most 64 times. The scheduler stops queuing retests after 1,088 in
 one run (136 macros of 8 spares) and asserts that this limit is never reached.
-``PASS`` is set at the end of a run that was not aborted and in which no
-``Merge`` reported ``irreparable``.
+``PASS`` is set at the end of a run that was not aborted, in which no
+``Prepare`` failed and no ``Merge`` reported ``irreparable``.
 
 2.3 Cycle count
 ---------------

@@ -39,6 +39,7 @@ ST_BUSY, ST_DONE, ST_PASS, ST_IMAGE, ST_ERROR, ST_BOOT, ST_ABORTED = (
 
 IRQ_DONE, IRQ_ERROR, IRQ_IRREPARABLE = 1, 2, 4
 ERR_IMAGE_VALID = 2
+ERR_CHAIN = 6
 
 # Repair commands of the unit protocol
 REP_LOAD, REP_PREPARE, REP_MERGE, REP_PROGRAM, REP_ABORT = range(5)
@@ -87,12 +88,13 @@ class Env:
     """Models the units around the register file from their protocols."""
 
     def __init__(self, dut, merge_status=None, win_delay=5, image_valid=True,
-                 load_status=0, program_status=0, merge_delay=0):
+                 load_status=0, program_status=0, merge_delay=0, prepare_status=None):
         self.dut = dut
         self.merge_delay = merge_delay
         self.load_status = load_status
         self.program_status = program_status
         self.merge_status = merge_status or (lambda group, count, apply: {})
+        self.prepare_status = prepare_status or (lambda group, count: {})
         self.win_delay = win_delay
         self.errors = []
         self.reset()
@@ -111,6 +113,7 @@ class Env:
         self.cycle = 0
         self.in_session = False
         self.merge_count = {}
+        self.prepare_count = {}
         self.image_valid = 0
         # Collection banks: state and group
         self.banks = [["free", None], ["free", None]]
@@ -265,7 +268,14 @@ class Env:
             if self.rep_wait == 0:
                 status = 0
                 if cmd == REP_PREPARE:
-                    self.prepare(group)
+                    count = self.prepare_count.get(group, 0)
+                    self.prepare_count[group] = count + 1
+                    fields = self.prepare_status(group, count)
+                    # A failed chain update ends the preparation before any
+                    # bank is opened
+                    if not fields.get("err"):
+                        self.prepare(group)
+                    status = rep_status(**fields)
                 elif cmd == REP_LOAD:
                     self.image_valid = 1
                     status = self.load_status
@@ -633,6 +643,69 @@ async def test_run_retest(dut):
     assert [g for _, g in env.sessions] == [2, 5, 7, 9]
     assert all(c[2] == 0 for c in env.cmds if c[0] == "merge")
     assert (await apb.read(SUMMARY) >> 8) & 0xFF == 0
+    check_env(env)
+
+
+@cocotb.test()
+async def test_prepare_chain_error(dut):
+    """A preparation whose chain update fails leaves its group out of the run."""
+    failing = {(5, 0), (3, 1), (11, 0)}
+
+    def prepare_status(group, count):
+        if (group, count) in failing:
+            return {"err": 1, "code": ERR_CHAIN}
+        return {}
+
+    def merge_status(group, count, apply):
+        if group in (2, 3) and count == 0:
+            return {"new_spares": 1, "any_fault": 1}
+        return {}
+
+    env = await setup(dut, merge_status=merge_status, prepare_status=prepare_status)
+    await release(dut)
+    apb = Apb(dut)
+    await program_one_read(apb)
+    await apb.write(IRQ_ENABLE, IRQ_DONE | IRQ_ERROR)
+
+    # Group 5 fails while group 2 runs; group 9 and the retest of 2 still run
+    await apb.write(GROUP_MASK, (1 << 2) | (1 << 5) | (1 << 9))
+    await apb.write(CMD, CMD_RUN)
+    status = await wait_idle(dut, apb, 400)
+    assert status & (ST_DONE | ST_ERROR | ST_PASS) == ST_DONE | ST_ERROR
+    assert await apb.read(ERROR) == ERR_CHAIN
+    assert await apb.read(IRQ_STATUS) == IRQ_DONE | IRQ_ERROR
+    assert [g for _, g in env.sessions] == [2, 9, 2], env.sessions
+    assert [g for _, g in env.first_ops] == [2, 9, 2], env.first_ops
+    assert [c[1] for c in env.cmds if c[0] == "prepare"] == [2, 5, 9, 2], env.cmds
+    assert [c[1] for c in env.cmds if c[0] == "merge"] == [2, 9, 2], env.cmds
+    assert (await apb.read(SUMMARY) >> 8) & 0xFF == 1
+    assert (status >> 8) & 0x1F == 2
+    check_env(env)
+    await apb.write(IRQ_STATUS, IRQ_DONE | IRQ_ERROR)
+
+    # The retest of group 3 fails its preparation, so no retest is started
+    env.cmds.clear()
+    env.sessions.clear()
+    await apb.write(GROUP_MASK, (1 << 3) | (1 << 4))
+    await apb.write(CMD, CMD_RUN)
+    status = await wait_idle(dut, apb, 400)
+    assert status & (ST_DONE | ST_ERROR | ST_PASS) == ST_DONE | ST_ERROR
+    assert await apb.read(ERROR) == ERR_CHAIN
+    assert [g for _, g in env.sessions] == [3, 4], env.sessions
+    assert [c[1] for c in env.cmds if c[0] == "prepare"] == [3, 4, 3], env.cmds
+    assert (await apb.read(SUMMARY) >> 8) & 0xFF == 0
+    check_env(env)
+    await apb.write(IRQ_STATUS, IRQ_DONE | IRQ_ERROR)
+
+    # The only group of the run fails
+    env.cmds.clear()
+    env.sessions.clear()
+    await apb.write(GROUP_MASK, 1 << 11)
+    await apb.write(CMD, CMD_RUN)
+    status = await wait_idle(dut, apb, 20)
+    assert status & (ST_DONE | ST_ERROR | ST_PASS) == ST_DONE | ST_ERROR
+    assert await apb.read(IRQ_STATUS) == IRQ_DONE | IRQ_ERROR
+    assert env.cmds == [("prepare", 11, 0)] and env.sessions == []
     check_env(env)
 
 
