@@ -563,26 +563,36 @@ Code  Name              Cause
 6.6 Abort
 ---------
 
-``ABORT`` stops the engine at once. The engine sends the marker with the abort
-flag, every collection unit discards the bank it closes, and ``BUSY`` stays set
-until the eight markers have returned and any chain shift or fuse access in
-progress has finished. The macros of the aborted group get the outcome
-``ABORTED``. A session whose own marker was on ``test_req_o`` before the abort
-marker is complete, even when its marker returns after the abort. It is
-analyzed and its outcomes are recorded. With ``CTRL.REPAIR_EN`` set, its new
-spares are applied when its eight markers were on ``fail_i`` in cycle
-``a - 3`` or earlier, where ``a`` is the cycle in which the ``ABORT`` write is
-performed, whatever else the block is doing. Every other session of the run
-gets no spares, so its macros show their outcome with no new slot enabled.
-Only analyzed sessions count in ``SUMMARY``. A session closed by an abort
-marker has its bank discarded and sets none of ``FAULT``, ``REPAIRED`` and
-``IRREPARABLE``.
+``ABORT`` stops the running session at once unless it is a retest. The engine
+sends the marker with the abort flag, every collection unit discards the bank
+it closes, and ``BUSY`` stays set until the eight markers have returned and any
+chain shift or fuse access in progress has finished. The macros of the aborted
+group get the outcome ``ABORTED``. A session whose own marker was on
+``test_req_o`` before the abort marker is complete, even when its marker
+returns after the abort. It is analyzed and its outcomes are recorded. With
+``CTRL.REPAIR_EN`` set, its new spares are applied when its eight markers were
+on ``fail_i`` in cycle ``a - 3`` or earlier, where ``a`` is the cycle in which
+the ``ABORT`` write is performed, whatever else the block is doing. Every other
+session of the run gets no spares, so its macros show their outcome with no new
+slot enabled. Only analyzed sessions count in ``SUMMARY``. A session closed by
+an abort marker has its bank discarded and sets none of ``FAULT``,
+``REPAIRED`` and ``IRREPARABLE``.
 
-A session that was prepared but had not reached the engine is started after
-the abort marker has returned and is aborted in the cycle it starts. It issues
-no operation, and its only request is an abort marker for its group, which
-closes its collection bank, so its group also gets ``ABORTED``. Because it has
-no first operation, ``STATUS.GROUP`` and ``CYCLES`` keep their values.
+An ``ABORT`` never stops a retest. A retest that is running when the ``ABORT``
+is performed runs to its last operation and sends its own marker. It is
+analyzed and its outcomes are recorded, but its markers are on ``fail_i``
+after cycle ``a - 3``, so it gets no new spares and queues no further retest.
+
+A session that was prepared but had not reached the engine is started once the
+engine is free and every abort marker sent so far has returned. A retest then
+runs in full, and it counts once in ``SUMMARY.RETESTS`` even when the abort
+took it off the engine before its first operation. Any other such session is
+aborted in the cycle it starts. It issues no operation, and its only request
+is an abort marker for its group, which closes its collection bank, so its
+group also gets ``ABORTED``. Because it has no first operation,
+``STATUS.GROUP`` and ``CYCLES`` keep their values. When such a session waits
+in the engine behind a running retest, its abort marker is on ``test_req_o``
+in the cycle after the retest's last operation.
 
 Every soft repair is retested, also in an aborted run. A group whose new spares
 were applied as above, and a group whose retest was queued before the abort
@@ -590,16 +600,19 @@ but not yet prepared, is retested once every abort marker has returned and
 before ``BUSY`` clears, in ascending group order. Such a retest is a session
 like any other. It updates ``STATUS.GROUP``, ``CYCLES`` and
 ``SUMMARY.RETESTS``, and its outcomes are recorded, but it gets no new spares
-and queues no further retest. An ``ABORT`` taken while these retests are
-prepared or run aborts the one in progress, whose macros get ``ABORTED``, and
-drops the retests queued so far. An ``ABORT`` taken earlier in the abort has no
-effect. A retest that was already prepared or running when the first
-``ABORT`` was taken is aborted like any other session.
+and queues no further retest.
 
-``STATUS.ABORTED`` is set, and ``PASS`` stays clear. An abort during
-``FUSE_LOAD`` or ``FUSE_PROGRAM`` takes effect when that command has run to its
-end. An abort during the boot sequence ends it with ``bisr_done_o`` set,
-``bisr_pass_o`` clear, and ``BOOT_DONE`` and ``ABORTED`` set.
+Once an ``ABORT`` has been performed, every further ``ABORT`` until ``BUSY``
+clears has no effect. This holds while the abort marker is on its way, after
+it has returned and before the retests start, and while the retests are
+prepared or run.
+
+``STATUS.ABORTED`` is set, and ``PASS`` stays clear, also when no abort
+marker was needed because the ``ABORT`` came while a retest ran and nothing
+else was prepared. An abort during ``FUSE_LOAD`` or ``FUSE_PROGRAM`` takes
+effect when that command has run to its end. An abort during the boot sequence
+ends it with ``bisr_done_o`` set, ``bisr_pass_o`` clear, and ``BOOT_DONE`` and
+``ABORTED`` set.
 
 6.7 Repair window
 -----------------

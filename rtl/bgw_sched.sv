@@ -132,7 +132,9 @@ module bgw_sched
   logic                             start_pending_q;
   logic         [       GroupW-1:0] start_group_q;
   logic                             start_retest_q;
+  logic                             start_slot_q;
   logic         [              1:0] live_q;
+  logic         [              1:0] live_retest_q;
   logic         [              1:0] req_cnt_q;
   logic         [              1:0] ret_cnt_q;
 
@@ -191,15 +193,19 @@ module bgw_sched
   // Prepared sessions, oldest first, until their marker returns
   // ---------------------------------------------------------------------------
   logic [QueueDepth-1:0][GroupW-1:0] prep_group_q;
+  logic [QueueDepth-1:0]             prep_retest_q;
+  logic [QueueDepth-1:0]             prep_started_q;
   logic                              prep_wr_q;
   logic                              prep_rd_q;
   logic [ QueueCntW-1:0]             prep_cnt_q;
   logic                              prep_push;
   logic                              prep_pop;
   logic [    GroupW-1:0]             prep_head;
+  logic                              prep_head_retest;
 
-  assign prep_pop  = ret_session && (prep_cnt_q != '0);
+  assign prep_pop = ret_session && (prep_cnt_q != '0);
   assign prep_head = prep_group_q[prep_rd_q];
+  assign prep_head_retest = prep_retest_q[prep_rd_q];
 
   // ---------------------------------------------------------------------------
   // Closed sessions waiting for Merge or Abort
@@ -280,27 +286,44 @@ module bgw_sched
   // Abort sequence
   // ---------------------------------------------------------------------------
   logic live_now;
+  logic marker_live;
+  logic cur_retest;
   logic settled;
   logic abort_run;
   logic prepare_busy;
 
-  // A session whose marker is on the request this cycle has already ended
+  // A session whose marker is on the request this cycle has already ended,
+  // and the engine then holds the one behind it
+  assign marker_live = req_marker_i && (live_q != '0);
   assign live_now = (live_q > 2'(req_marker_i));
+  assign cur_retest = marker_live ? live_retest_q[1] : live_retest_q[0];
   assign prepare_busy = (rep_state_q != RepIdle) && (rep_cmd_q == RepCmdPrepare);
-  assign settled      = (settle_q == '0) && !march_busy_i && !req_active_i
-                     && (req_cnt_q == ret_cnt_q) && !prepare_busy;
-  // Retests still owed after an abort run in AbortRetest, where a second
-  // abort stops them like any session.
+  assign settled = (settle_q == '0) && !march_busy_i && !req_active_i
+                && (req_cnt_q == ret_cnt_q) && !prepare_busy;
   assign abort_retest = abort_state_q == AbortRetest;
-  assign abort_run = cmd_abort_i && busy_o && (!abort_q || abort_retest)
-                  && ((mode_q == ModeRun) || boot_to_run);
+  assign abort_run = cmd_abort_i && busy_o && !abort_q && ((mode_q == ModeRun) || boot_to_run);
 
+  logic pulse_fire;
+  logic chain_arm;
+  logic chain_fire;
+  logic chain_armed_q;
   logic clean_fire;
 
-  // A leftover session is aborted in the cycle the engine takes it, so the
-  // engine issues none of its operations
-  assign clean_fire = (abort_state_q == AbortCleanStart) && start_fire;
-  assign abort_o = ((abort_state_q == AbortPulse) && live_now) || clean_fire;
+  // Stop the running session unless it is a retest
+  assign pulse_fire = (abort_state_q == AbortPulse) && live_now && !cur_retest;
+
+  // A retest keeps running. A session that is not a retest and waits behind
+  // it in the engine is aborted in the cycle after the retest's last
+  // operation, because the engine chains it in without a gap and any earlier
+  // abort would stop the retest.
+  assign chain_arm = (abort_state_q == AbortPulse) && live_now && cur_retest && !marker_live
+                  && (live_q == 2'd2) && !live_retest_q[1];
+  assign chain_fire = chain_armed_q && marker_live;
+
+  // A leftover session that is not a retest is aborted in the cycle the
+  // engine takes it, so the engine issues none of its operations
+  assign clean_fire = (abort_state_q == AbortCleanStart) && start_fire && !start_retest_q;
+  assign abort_o = pulse_fire || chain_fire || clean_fire;
 
   // ---------------------------------------------------------------------------
   // End of a command
@@ -339,6 +362,7 @@ module bgw_sched
       abort_q       <= 1'b0;
       abort_state_q <= AbortNone;
       settle_q      <= '0;
+      chain_armed_q <= 1'b0;
       apply_q       <= 1'b0;
       issued_q      <= 1'b0;
     end else begin
@@ -375,6 +399,11 @@ module bgw_sched
       if (cmd_abort_i && busy_o && !finish) begin
         abort_q <= 1'b1;
       end
+      if (chain_arm) begin
+        chain_armed_q <= 1'b1;
+      end else if (chain_fire || finish) begin
+        chain_armed_q <= 1'b0;
+      end
       if (abort_run && !finish) begin
         abort_state_q <= AbortPulse;
       end
@@ -409,11 +438,31 @@ module bgw_sched
   // ---------------------------------------------------------------------------
   // Session start and marker accounting
   // ---------------------------------------------------------------------------
-  logic clean_enter;
+  logic       clean_enter;
+  logic       retest_start;
+  logic [1:0] live_retest_d;
+  logic       live_slot;
 
-  // A prepared session that never reached the engine still holds an open
-  // collection bank. It is started and aborted in the same cycle, so that
-  // its abort marker closes that bank before the block goes idle.
+  // A retest dropped by the engine's abort and started again is counted once
+  assign retest_start = start_fire && start_retest_q && !prep_started_q[start_slot_q];
+
+  // Retest flags of the sessions in the engine, oldest in bit 0
+  assign live_slot = (live_q - 2'(marker_live)) != 2'd0;
+
+  always_comb begin
+    live_retest_d = live_retest_q;
+    if (marker_live) begin
+      live_retest_d = {1'b0, live_retest_q[1]};
+    end
+    if (start_fire) begin
+      live_retest_d[live_slot] = start_retest_q;
+    end
+  end
+
+  // A prepared session that never ran still holds an open collection bank.
+  // It is started again, and unless it is a retest it is aborted in the cycle
+  // it starts, so that its abort marker closes that bank before the block
+  // goes idle.
   assign clean_enter = (abort_state_q == AbortSettle) && (settle_q == '0) && settled
                     && (prep_cnt_q != '0);
 
@@ -422,7 +471,9 @@ module bgw_sched
       start_pending_q <= 1'b0;
       start_group_q   <= '0;
       start_retest_q  <= 1'b0;
+      start_slot_q    <= 1'b0;
       live_q          <= '0;
+      live_retest_q   <= '0;
       req_cnt_q       <= '0;
       ret_cnt_q       <= '0;
       group_q         <= '0;
@@ -436,13 +487,14 @@ module bgw_sched
       end
       if (run_start) begin
         retest_run_q <= '0;
-      end else if (start_fire && start_retest_q && (retest_run_q != '1)) begin
+      end else if (retest_start && (retest_run_q != '1)) begin
         retest_run_q <= retest_run_q + RetestSatW'(1);
       end
       if (prep_push && (!abort_q || abort_retest)) begin
         start_pending_q <= 1'b1;
         start_group_q   <= rep_group_q;
         start_retest_q  <= rep_retest_q;
+        start_slot_q    <= prep_wr_q;
       end
       if (abort_run) begin
         start_pending_q <= 1'b0;
@@ -450,7 +502,8 @@ module bgw_sched
       if (clean_enter) begin
         start_pending_q <= 1'b1;
         start_group_q   <= prep_head;
-        start_retest_q  <= 1'b0;
+        start_retest_q  <= prep_head_retest;
+        start_slot_q    <= prep_rd_q;
       end
 
       if ((abort_state_q == AbortSettle) && (settle_q == '0) && settled) begin
@@ -458,6 +511,7 @@ module bgw_sched
       end else begin
         live_q <= live_q + 2'(start_fire) - 2'(req_marker_i && (live_q != '0));
       end
+      live_retest_q <= live_retest_d;
       req_cnt_q <= req_cnt_q + 2'(req_marker_i);
       ret_cnt_q <= ret_cnt_q + 2'(ret_session);
     end
@@ -472,6 +526,8 @@ module bgw_sched
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prep_group_q   <= '0;
+      prep_retest_q  <= '0;
+      prep_started_q <= '0;
       prep_wr_q      <= 1'b0;
       prep_rd_q      <= 1'b0;
       prep_cnt_q     <= '0;
@@ -482,9 +538,14 @@ module bgw_sched
       closed_rd_q    <= 1'b0;
       closed_cnt_q   <= '0;
     end else begin
+      if (start_fire) begin
+        prep_started_q[start_slot_q] <= 1'b1;
+      end
       if (prep_push) begin
-        prep_group_q[prep_wr_q] <= rep_group_q;
-        prep_wr_q               <= !prep_wr_q;
+        prep_group_q[prep_wr_q]   <= rep_group_q;
+        prep_retest_q[prep_wr_q]  <= rep_retest_q;
+        prep_started_q[prep_wr_q] <= 1'b0;
+        prep_wr_q                 <= !prep_wr_q;
       end
       if (prep_pop) begin
         prep_rd_q                   <= !prep_rd_q;
@@ -590,9 +651,6 @@ module bgw_sched
       end
       if (queue_retest) begin
         retest_q <= retest_q | (NumGroups'(1) << rep_group_q);
-      end
-      if (abort_run && abort_q) begin
-        retest_q <= '0;
       end
     end
   end
@@ -721,10 +779,21 @@ module bgw_sched
   `BGW_ASSERT_KNOWN(a_rep_valid_known, rep_cmd_valid_o, clk_i, rst_ni)
   `BGW_ASSERT_KNOWN(a_busy_known, busy_o, clk_i, rst_ni)
 
+  `BGW_ASSERT(a_retest_never_aborted, prep_pop && ret_abort |-> !prep_head_retest, clk_i, rst_ni)
+  `BGW_ASSERT(a_chain_not_retest, chain_fire |-> !cur_retest, clk_i, rst_ni)
+  `BGW_ASSERT(a_chain_no_op, chain_fire |=> req_marker_i && !first_op_i, clk_i, rst_ni)
+  `BGW_ASSERT(a_chain_behind_retest, chain_armed_q |-> live_q == 2'd2, clk_i, rst_ni)
+
   `BGW_COVER(c_back_to_back_start, start_fire && march_busy_i, clk_i, rst_ni)
   `BGW_COVER(c_retest_queued, queue_retest, clk_i, rst_ni)
   `BGW_COVER(c_prepare_failed_in_session, prep_fail && march_busy_i, clk_i, rst_ni)
   `BGW_COVER(c_abort_cleanup, clean_enter, clk_i, rst_ni)
   `BGW_COVER(c_abort_retest, abort_retest && start_fire, clk_i, rst_ni)
+  `BGW_COVER(c_abort_during_retest, abort_run && live_now && cur_retest, clk_i, rst_ni)
+  `BGW_COVER(c_abort_behind_retest, chain_fire, clk_i, rst_ni)
+  `BGW_COVER(c_leftover_retest, (abort_state_q == AbortCleanStart) && start_fire && start_retest_q,
+             clk_i, rst_ni)
+  `BGW_COVER(c_leftover_retest_unstarted, retest_start && (abort_state_q == AbortCleanStart),
+             clk_i, rst_ni)
 
 endmodule

@@ -155,19 +155,33 @@ return latency alone, whatever ran before it.
 ---------
 
 ``ABORT`` while busy with a run starts the abort sequence. Prepared sessions
-that are not started are dropped from the start port, and ``abort_o`` pulses
-once in the next cycle if the engine holds a session whose marker has not yet
-appeared on ``test_req_i``. No further group of the mask is prepared. The
-scheduler then waits until the engine is idle, every marker seen
-on ``test_req_i`` has returned on ``eos_i`` and no ``Prepare`` is in flight.
+that are not started are dropped from the start port, and no further group of
+the mask is prepared. The scheduler keeps the retest flag of every prepared
+session in the prepared queue, and a copy of the flags of the one or two
+sessions the engine holds (``live_retest_q``, oldest first). In the next cycle
+(state ``AbortPulse``) ``abort_o`` pulses if the engine runs a session whose
+marker has not yet appeared on ``test_req_i`` and that session is not a
+retest. The engine's abort also drops a session it has taken to follow, which
+then stays in the prepared queue. A running retest is left alone. When a
+session that is not a retest waits behind it in the engine, the scheduler arms
+``chain_armed_q`` and pulses ``abort_o`` in the cycle the retest's marker is
+on ``test_req_i``. The engine has chained the next session in by then, so its
+first token becomes its abort marker and it issues no operation.
 
-A session that was prepared but never reached the engine still holds an open
-collection bank, and only a marker can close it. The scheduler starts that
-session and pulses ``abort_o`` in the cycle the engine takes the start. The
-engine counts a start taken in the abort cycle as taken before the abort, so
-the session issues no operation and its abort marker, in the next cycle,
-frees the bank. Each such session is followed by the same settling wait as the
-first abort, so a second leftover session is handled the same way.
+The scheduler then waits (state ``AbortSettle``) until the engine is idle,
+every marker seen on ``test_req_i`` has returned on ``eos_i`` and no
+``Prepare`` is in flight. A running retest is waited for in the same way.
+
+A session that was prepared but never ran still holds an open collection bank,
+and only a marker can close it. The scheduler starts the oldest such session
+(state ``AbortCleanStart``). A retest runs in full. For any other session
+``abort_o`` pulses in the cycle the engine takes the start. The engine counts a
+start taken in the abort cycle as taken before the abort, so the session issues
+no operation and its abort marker, in the next cycle, frees the bank. Each such
+session is followed by the same settling wait as the first abort, so a second
+leftover session is handled the same way. ``RETESTS`` counts a retest when the
+engine first takes it, and a flag of each queue entry keeps a retest that was
+dropped and started again from being counted twice.
 
 Every session closed by an abort marker gets ``Abort(g)``, and every session
 closed normally after the abort gets ``Merge(g)`` with ``apply`` clear. The
@@ -177,13 +191,13 @@ the repair unit is idle, busy with a ``Prepare`` or still merging an earlier
 group. A ``Merge`` with ``apply`` set completes as issued after an abort, and
 when it applies new spares it still queues the group's retest. Retests queued
 before the abort are kept.
+
 Once the queues of the aborted sessions are empty (state ``AbortDrain``), the
 scheduler moves to ``AbortRetest`` if a retest is queued and prepares and
 starts the retests as in a run. Their merges have ``apply`` clear, so they
-queue nothing further. An ``ABORT`` in ``AbortRetest`` restarts the abort
-sequence with the retest queue cleared, and an ``ABORT`` in any earlier state
-of the sequence is ignored. ``BUSY`` clears once the queues are empty, and
-``ABORTED`` and ``DONE`` are set.
+queue nothing further. Every ``ABORT`` after the first is ignored until
+``BUSY`` clears, in every state of the sequence. ``BUSY`` clears once the
+queues are empty, and ``ABORTED`` and ``DONE`` are set.
 
 ``ABORT`` during ``FUSE_LOAD`` or ``FUSE_PROGRAM`` skips the repair command if
 it has not been issued yet, which includes an ``ABORT`` taken in the cycle the

@@ -778,7 +778,12 @@ async def test_abort_mid_session(dut):
 
 
 async def abort_owed_retest(dut, second_abort):
-    """Groups 2 and 5; ABORT while the repair unit holds group 2's applying merge."""
+    """Groups 2 and 5; ABORT while the repair unit holds group 2's applying merge.
+
+    ``second_abort`` places a further ABORT: None, "settle" (right after the
+    first), "returned" (once the abort marker has closed its bank, before the
+    retest starts) or "retest" (while the retest runs).
+    """
     def merge_status(group, count, apply):
         if group == 2 and count == 0:
             return {"new_spares": 1, "any_fault": 1}
@@ -797,14 +802,23 @@ async def abort_owed_retest(dut, second_abort):
     assert ("merge", 2, 1) in env.cmds, env.cmds
     taken = env.cmds.index(("merge", 2, 1))
     await apb.write(CMD, CMD_ABORT)
-    if second_abort:
+    if second_abort == "returned":
+        closes = len(env.closes)
         for _ in range(4000):
-            if env.first_ops and env.first_ops[-1][1] == 2 and len(env.first_ops) >= 3:
+            if len(env.closes) > closes:
+                break
+            await RisingEdge(dut.clk_i)
+        assert len(env.first_ops) == 2
+    elif second_abort == "retest":
+        for _ in range(4000):
+            if len(env.first_ops) >= 3:
                 break
             await RisingEdge(dut.clk_i)
         for _ in range(100):
             await RisingEdge(dut.clk_i)
+    if second_abort:
         await apb.write(CMD, CMD_ABORT)
+        assert len(env.abort_takes) == 2, env.abort_takes
     status = await wait_idle(dut, apb, 400)
     assert status & ST_ABORTED and status & ST_DONE and not status & ST_PASS
     for _ in range(20):
@@ -830,11 +844,133 @@ async def test_abort_merge_taken(dut):
 
 
 @cocotb.test()
-async def test_abort_during_owed_retest(dut):
-    """A second ABORT stops the retest that the first one left to run."""
-    env, apb, after = await abort_owed_retest(dut, second_abort=True)
-    assert after == [("abort", 5, 0), ("prepare", 2, 0), ("abort", 2, 0)], after
-    assert env.markers[-1][1:] == (2, 1), env.markers
+@cocotb.parametrize(second_abort=["settle", "returned", "retest"])
+async def test_abort_during_owed_retest(dut, second_abort):
+    """A second ABORT has no effect, also while the owed retest is prepared or runs."""
+    env, apb, after = await abort_owed_retest(dut, second_abort=second_abort)
+    taken = env.abort_takes[1]
+    retest_first_op = env.first_ops[2][0]
+    abort_marker = [m for m in env.markers if m[2]]
+    assert len(abort_marker) == 1, env.markers
+    abort_close = abort_marker[0][0] + RETURN_LAT + COLLECT_LAT
+    if second_abort == "settle":
+        assert taken < abort_close, (taken, abort_close)
+    elif second_abort == "returned":
+        assert abort_close < taken < retest_first_op, (abort_close, taken, retest_first_op)
+    elif second_abort == "retest":
+        assert retest_first_op < taken < env.markers[-1][0], (taken, env.markers)
+    assert after == [("abort", 5, 0), ("prepare", 2, 0), ("merge", 2, 0)], after
+    assert env.markers[-1][1:] == (2, 0), env.markers
+    assert env.op_counts[2] == DATA_WORDS
+    assert env.aborts == 1
+    assert (await apb.read(SUMMARY) >> 8) & 0xFF == 1
+
+
+async def run_retests(dut, mask, until):
+    """Group 2 gets new spares at its first merge; ABORT once ``until(env)`` holds."""
+    def merge_status(group, count, apply):
+        if group == 2 and count == 0:
+            return {"new_spares": 1, "any_fault": 1}
+        return {}
+
+    env = await setup(dut, merge_status=merge_status)
+    await release(dut)
+    apb = Apb(dut)
+    await program_one_read(apb)
+    await apb.write(GROUP_MASK, mask)
+    await apb.write(CMD, CMD_RUN)
+    for _ in range(10000):
+        if until(env):
+            break
+        await RisingEdge(dut.clk_i)
+    assert until(env), (env.sessions, env.first_ops)
+    before = len(env.cmds)
+    await apb.write(CMD, CMD_ABORT)
+    assert len(env.abort_takes) == 1
+    status = await wait_idle(dut, apb, 400)
+    assert status & (ST_ABORTED | ST_DONE | ST_PASS) == ST_ABORTED | ST_DONE
+    for _ in range(20):
+        await RisingEdge(dut.clk_i)
+    dut._log.info("abort taken %s", env.abort_takes)
+    dut._log.info("sessions %s", env.sessions)
+    dut._log.info("first operations %s", env.first_ops)
+    dut._log.info("markers %s", env.markers)
+    dut._log.info("commands %s", env.cmds)
+    assert all(b[0] == "free" for b in env.banks), env.banks
+    assert not env.aborted_groups, env.aborted_groups
+    check_env(env)
+    return env, apb, env.cmds[before:]
+
+
+def retest_running(env):
+    """The retest of group 2 has run for 100 cycles."""
+    return (len(env.first_ops) == 3 and env.first_ops[2][1] == 2
+            and len(env.markers) == 2 and env.cycle > env.first_ops[2][0] + 100)
+
+
+@cocotb.test()
+async def test_abort_running_retest(dut):
+    """ABORT while a retest runs lets it run to its end; nothing is aborted."""
+    env, apb, after = await run_retests(dut, (1 << 2) | (1 << 9), retest_running)
+    assert env.abort_takes[0] > env.first_ops[2][0] + 100
+    assert [g for _, g in env.sessions] == [2, 9, 2]
+    assert env.aborts == 0
+    assert [m[1:] for m in env.markers] == [(2, 0), (9, 0), (2, 0)], env.markers
+    assert env.op_counts[2] == DATA_WORDS
+    assert after == [("merge", 2, 0)], after
+    assert (await apb.read(SUMMARY) >> 8) & 0xFF == 1
+    assert (await apb.read(STATUS) >> 8) & 0x1F == 2
+
+
+@cocotb.test()
+async def test_abort_behind_retest(dut):
+    """A session taken behind a running retest is aborted as it follows it."""
+    def until(env):
+        return retest_running(env) and len(env.sessions) == 4
+
+    env, apb, after = await run_retests(dut, (1 << 2) | (1 << 9) | (1 << 12), until)
+    assert [g for _, g in env.sessions] == [2, 9, 2, 12]
+    assert [g for _, g in env.first_ops] == [2, 9, 2], env.first_ops
+    assert env.op_counts[2] == DATA_WORDS
+    retest_end = env.markers[2]
+    assert retest_end[1:] == (2, 0), env.markers
+    assert env.markers[3] == (retest_end[0] + 1, 12, 1), env.markers
+    assert len(env.markers) == 4
+    assert env.aborts == 1
+    assert sorted(after) == [("abort", 12, 0), ("merge", 2, 0)], after
+    assert (await apb.read(SUMMARY) >> 8) & 0xFF == 1
+
+
+@cocotb.test()
+@cocotb.parametrize(delay=[0, 2, 4, 6, 8, 200])
+async def test_abort_before_retest(dut, delay):
+    """ABORT while a session runs and its following retest is being prepared or waits.
+
+    The running session is stopped, and the retest is started once the abort
+    marker has returned and runs in full, counted once.
+    """
+    seen = {}
+
+    def until(env):
+        if len([c for c in env.cmds if c[0] == "prepare"]) < 3:
+            return False
+        seen.setdefault("cycle", env.cycle)
+        return env.cycle >= seen["cycle"] + delay
+
+    env, apb, after = await run_retests(dut, (1 << 2) | (1 << 9), until)
+    dut._log.info("retest started before the abort: %s", len(env.sessions) >= 3
+                  and env.sessions[2][0] <= env.abort_takes[0])
+    assert [g for _, g in env.first_ops] == [2, 9, 2], env.first_ops
+    assert [m[1:] for m in env.markers] == [(2, 0), (9, 1), (2, 0)], env.markers
+    assert env.first_ops[1][0] < env.abort_takes[0] < env.markers[1][0]
+    # The retest starts after the abort marker has closed its bank
+    abort_close = env.markers[1][0] + RETURN_LAT + COLLECT_LAT
+    assert abort_close in env.closes
+    assert env.first_ops[2][0] > abort_close
+    assert env.op_counts[2] == DATA_WORDS
+    assert env.aborts == 1
+    assert [c for c in env.cmds if c[0] != "prepare"][-2:] == [("abort", 9, 0), ("merge", 2, 0)]
+    assert (await apb.read(SUMMARY) >> 8) & 0xFF == 1
 
 
 @cocotb.test()
