@@ -252,22 +252,23 @@ one 32-bit adder. The stamp of a session without operations takes the
 increment's result through the stamp multiplexer, ahead of the stamp queue's
 registers, and never reaches the subtraction.
 
-A synthesis run of ``bgw_regs`` alone at the ASAP7 slow corner (RVT cells)
-with the block's constraints (1,667 ps clock, 500 ps input and output delays on
-the APB ports) gave the results below. The estimate includes the layout's
-wires, clock tree and port buffers, while the ideal figure counts wires by
-fan-out alone before any repair. Across the four runs made with the APB
-request registered in the setup phase, the estimate stayed between +2 and
-+20 ps and the ideal slack between -117 and -26 ps, always on the time base's
-increment or the cycle count's subtraction in ``bgw_sched_track``.
+A synthesis run of ``bgw_regs`` alone (``make synth-units``) at the ASAP7
+slow corner (RVT cells) with the block's constraints (1,667 ps clock, 500 ps
+input and output delays on the APB ports) gave the results below. The estimate
+includes the layout's wires, clock tree and port buffers, while the ideal
+figure counts wires by fan-out alone before any repair. The worst paths lie on
+the time base's increment, the stamp queue's input and the cycle count's
+subtraction in ``bgw_sched_track``. Their ideal slack has moved by tens of
+picoseconds between runs of nearly the same RTL, because synthesis spends
+spare time on area.
 
 =================================  ==============================================
 Item                               Result
 =================================  ==============================================
-Cells, of them registers           3,471, 875
+Cells, of them registers           3,414, 884
 Worst path, estimate               ``u_track.now_q`` to ``u_track.cycles_q``
-Worst slack, estimate              +5 ps
-Worst path, ideal                  ``u_track.now_q`` to ``u_track.cycles_q``
-Worst slack, ideal                 -26 ps
-APB response register to output    +805 ps
+Worst slack, estimate              +15 ps
+Worst path, ideal                  ``u_track.now_q`` to ``u_track.fifo_q``
+Worst slack, ideal                 -78 ps
+APB response register to output    +782 ps
 =================================  ==============================================
