@@ -218,7 +218,7 @@ gate: gate-top gate-march gate-collar gate-lbist
 gate-top:
 	@test -f $(GATE_TOP_NETLIST) || (echo "no $(GATE_TOP_NETLIST), run make synth-top"; exit 1)
 	$(call sim_gate,$(BUILD)/gate_top,tb_slice,test_gate, \
-	  $(GATE_SLICE) $(abspath $(GATE_TOP_NETLIST)) -GDepth=3,$(SEED),)
+	  -DBGW_GATE_NETLIST $(GATE_SLICE) $(abspath $(GATE_TOP_NETLIST)) -GDepth=3,$(SEED),)
 	@$(PYTHON) dv/check_results.py $(BUILD)/gate_top/results.xml
 
 # March C- with soft repair and retest, checked against the model after the run
@@ -228,7 +228,8 @@ gate-march:
 	@rm -f $(BUILD)/gate_march/gate.log $(BUILD)/gate_march/results.xml
 	$(PYTHON) dv/tests/gate_march.py script $(BUILD)/gate_march/gate.script
 	$(call sim_gate_plain,$(BUILD)/gate_march,tb_gate, \
-	  $(GATE_SLICE) $(CURDIR)/dv/tb/tb_gate.sv $(abspath $(GATE_TOP_NETLIST)) -GDepth=3)
+	  -DBGW_GATE_NETLIST $(GATE_SLICE) $(CURDIR)/dv/tb/tb_gate.sv $(abspath $(GATE_TOP_NETLIST)) \
+	  -GDepth=3)
 	$(PYTHON) dv/tests/gate_march.py check $(BUILD)/gate_march
 	@$(PYTHON) dv/check_results.py $(BUILD)/gate_march/results.xml
 

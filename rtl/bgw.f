@@ -1,6 +1,7 @@
 bgw_pkg.sv
 bgw_sync.sv
 bgw_rst_sync.sv
+bgw_rst_sync_edge.sv
 bgw_ram_sp.sv
 bgw_march.sv
 bgw_collect_pkg.sv

@@ -67,7 +67,10 @@ module bgw_top
   logic rst_core_n;
   logic rst_tck_n;
 
-  bgw_rst_sync u_rst_sync_core (
+  // The core reset asserts and releases only at rising edges of clk_i, so a
+  // reset never cuts an update strobe or changes a fuse or collar request
+  // between two edges. It therefore takes effect only while clk_i runs.
+  bgw_rst_sync_edge u_rst_sync_core (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .rst_no(rst_core_n)

@@ -174,17 +174,34 @@ module tb_slice
   );
 
   // ---------------------------------------------------------------------------
-  // Collar reset, released two cycles after the pin
+  // Collar reset, taken at clk_i edges like the controller's
   // ---------------------------------------------------------------------------
+  // The two flops match bgw_rst_sync_edge, written out here because a
+  // synthesized controller may carry that module under the same name.
   logic [1:0] collar_rst_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      collar_rst_q <= '0;
-    end else begin
-      collar_rst_q <= {collar_rst_q[0], 1'b1};
-    end
+  always_ff @(posedge clk_i) begin
+    collar_rst_q <= {collar_rst_q[0], rst_ni};
   end
+
+  // Power-on: both resets take effect only at clk_i edges, so from the random
+  // start state they are held in effect until the clock has run three edges
+  // with rst_ni low. The coverage models start from zero, which is already in
+  // reset, and a netlist starts from X, which its own reset clears at the
+  // second edge.
+`ifndef VERILATOR
+  initial begin
+    force collar_rst_q = '0;
+`ifndef BGW_GATE_NETLIST
+    force u_top.rst_core_n = 1'b0;
+`endif
+    repeat (3) @(posedge clk_i);
+    #0.1 release collar_rst_q;
+`ifndef BGW_GATE_NETLIST
+    release u_top.rst_core_n;
+`endif
+  end
+`endif
 
   // ---------------------------------------------------------------------------
   // Functional traffic, on with +func_traffic=1 and seeded by +func_seed
