@@ -289,9 +289,12 @@ slice, the unit on a unit testbench, as named by ``START_PART_<toplevel>`` in
 ``dv/suites.mk``) is drawn from the suite's seed, or from ``START_SEED`` when it
 is given, while the testbench and its models stay four-state. A register
 without reset therefore holds an arbitrary value after reset, and no output or
-decision may depend on it before it is written. The reset pins read 0 from the
-start without a falling edge, so a reset takes effect only at a clock edge of
-its domain, and a test must clock a domain while its reset is asserted. The
+decision may depend on it before it is written. The core reset and the
+collars' reset take effect only at the second rising edge of ``clk_i`` with
+``rst_ni`` low (interface specification, section 3.2), so ``tb_slice`` holds
+both in effect from time 0 until ``clk_i`` has run three edges. The TAP reset
+pin reads 0 from the start without a falling edge, so it takes effect only at
+a ``tck_i`` edge, and a test must clock ``tck_i`` while it is asserted. The
 slice tests that keep ``tck_i`` still leave the TAP domain unreset and never
 use it. The draw is made once, so only the first test of a run starts from it,
 and the later tests start from the state that the test before them left.

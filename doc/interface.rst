@@ -39,8 +39,11 @@ collars, and merges the seventeen fail reports of each slot with a bitwise OR
 into ``fail_i[slot]``. A collar outside the group under test drives an all-zero
 report, so the OR never mixes two macros. Every collar of a slice is built with
 the same ``Depth`` and ``ReadLatMax`` parameters. The collars take the core
-reset through a two-flop reset synchronizer of the slice, because ``bgw_top``
-does not export its own synchronized reset.
+reset through a reset synchronizer of the slice, because ``bgw_top`` does not
+export its own synchronized reset. That synchronizer must assert and release
+at rising edges of ``clk_i`` as the core's does (section 3.2), for example a
+``bgw_rst_sync_edge``. One that asserts asynchronously would move
+``func_hold_o`` and the macro ports between edges.
 
 2 Ports of bgw_top
 ==================
@@ -52,7 +55,7 @@ edge of its clock, and every output changes only after that edge.
 Port                   Dir   Width  Description
 =====================  ====  =====  ===========================================
 ``clk_i``              in    1      Core clock, 600 MHz
-``rst_ni``             in    1      Core reset, active low, asynchronous assert
+``rst_ni``             in    1      Core reset, active low, taken at clock edges
 ``psel_i``             in    1      APB select
 ``penable_i``          in    1      APB enable
 ``pwrite_i``           in    1      APB write
@@ -108,18 +111,45 @@ access was performed. ``prdata_o`` is zero for a write, for an access with
 -----------
 
 All logic runs on ``clk_i`` except the TAP controller and its registers, which
-run on ``tck_i``. Each reset is asserted asynchronously and released two
-cycles of its own clock after the pin rises. The two clocks are unrelated.
+run on ``tck_i``. The TAP reset is asserted asynchronously and the core reset
+at a rising edge of ``clk_i`` (section 3.2). Each is released at the second
+rising edge of its own clock after the pin rises, or the third when the rise
+meets the setup time of the first. The two clocks are unrelated.
 
 3.2 Core reset alone
 --------------------
 
-A core reset ends any session and command at once and returns every core
-register to its reset value. The repair image loses its valid flag, and every
-group's repair chain is marked out of step. The macros keep their active
-repair state, because the update strobe is never pulsed by a reset. While the
-core is in reset ``pready_o`` is low, so no APB transfer completes, and no
-fuse or chain request is issued.
+The core reset is taken at rising edges of ``clk_i`` only, both when it
+asserts and when it ends, so that no output of ``bgw_top`` or of a collar
+changes between two edges of ``clk_i``. It takes effect at edge ``r``, the
+second rising edge of ``clk_i`` after ``rst_ni`` falls, or the third when the
+fall meets the setup time of the first. ``clk_i`` must run, and ``rst_ni``
+must stay low for at least three rising edges of ``clk_i`` after it falls. A
+shorter low pulse may reset the core for fewer cycles or not at all.
+
+Up to edge ``r`` the core goes on as without a reset, and edge ``r`` is a
+normal edge of the core. Every core register is cleared just after it, so a
+register that edge ``r`` sets returns to its reset value before the next
+edge, and no later edge samples it set. An update strobe whose cycle ends at
+edge ``r`` or earlier is therefore given whole, and the macros of its group
+take the new image. A strobe that edge ``r`` would raise is cleared at once,
+and the macros keep the old image. Either way every macro of a group holds the
+same image. The other outputs (``test_req_o``, the chain outputs and the fuse
+requests with their addresses and data) likewise keep their values up to edge
+``r`` and take their reset values just after it, so a fuse request still open
+at edge ``r`` is dropped before its acknowledge. The collars release the functional port
+just after edge ``r`` of the slice's synchronizer, which can differ from the
+core's by one edge when the fall meets the setup time.
+
+The reset ends any session and command and returns every core register to
+its reset value. The repair image loses its valid flag, and every group's
+repair chain is marked out of step. The macros keep their active repair
+state, because the update strobe is never pulsed by a reset. From the cycle
+after edge ``r`` until the reset ends ``pready_o`` is low, so no APB transfer
+completes, and no fuse or chain request is issued. A transfer can still
+complete up to edge ``r``, so an APB master that is reset by the same pin may
+drop a completion, and what that transfer wrote returns to its reset value
+with the reset.
 
 A TAP register access that is pending during a core reset waits for the reset
 to end and then completes with the error status, 64 core cycles after the
