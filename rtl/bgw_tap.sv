@@ -141,18 +141,78 @@ module bgw_tap
   end
 
   // ---------------------------------------------------------------------------
-  // Status capture
+  // Status crossing
   // ---------------------------------------------------------------------------
-  logic [StatusW-1:0] status_tck;
+  // The status crosses as one held word with a toggle request and acknowledge.
+  // Both halves are reset by the TAP reset alone, so a core reset never cuts a
+  // transfer short and the word simply carries the core's reset value.
+  logic               rst_status_n;
+  logic               status_req_q;
+  logic               status_req_tck;
+  logic               status_ack_q;
+  logic               status_ack_core;
+  logic               status_take;
+  logic               status_load;
+  logic [StatusW-1:0] status_first_q;
+  logic [StatusW-1:0] status_second_q;
+  logic [StatusW-1:0] status_word_q;
+  logic [StatusW-1:0] status_tck_q;
 
-  bgw_sync #(
-      .Width(StatusW)
-  ) u_sync_status (
+  bgw_rst_sync u_rst_sync_status (
+      .clk_i (clk_i),
+      .rst_ni(trst_ni),
+      .rst_no(rst_status_n)
+  );
+
+  // Core clock side
+  bgw_sync u_sync_status_ack (
+      .clk_i (clk_i),
+      .rst_ni(rst_status_n),
+      .d_i   (status_ack_q),
+      .q_o   (status_ack_core)
+  );
+
+  // A word is taken only when two successive samples agree. The core reset
+  // asserts asynchronously, and a sample at that edge can mix old and reset bits.
+  assign status_take = (status_ack_core == status_req_q) && (status_first_q == status_second_q);
+
+  always_ff @(posedge clk_i or negedge rst_status_n) begin
+    if (!rst_status_n) begin
+      status_req_q <= 1'b0;
+    end else if (status_take) begin
+      status_req_q <= !status_req_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    status_first_q  <= status_i;
+    status_second_q <= status_first_q;
+    if (status_take) begin
+      status_word_q <= status_second_q;
+    end
+  end
+
+  // Test clock side
+  bgw_sync u_sync_status_req (
       .clk_i (tck_i),
       .rst_ni(trst_ni),
-      .d_i   (status_i),
-      .q_o   (status_tck)
+      .d_i   (status_req_q),
+      .q_o   (status_req_tck)
   );
+
+  assign status_load = status_req_tck != status_ack_q;
+
+  always_ff @(posedge tck_i or negedge trst_ni) begin
+    if (!trst_ni) begin
+      status_ack_q <= 1'b0;
+      status_tck_q <= '0;
+    end else begin
+      status_ack_q <= status_req_tck;
+      if (status_load) begin
+        status_tck_q <= status_word_q;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Register-access handshake, test clock side
@@ -233,7 +293,7 @@ module bgw_tap
     end else if (state_q == CaptureDr) begin
       unique case (dr_sel)
         SelIdcode: dr_shift_q <= AccessW'(IdCode);
-        SelStatus: dr_shift_q <= AccessW'(status_tck);
+        SelStatus: dr_shift_q <= AccessW'(status_tck_q);
         SelAccess: begin
           dr_shift_q               <= '0;
           dr_shift_q[RegDataW-1:0] <= access_done ? result_rdata_q : '0;
@@ -296,5 +356,11 @@ module bgw_tap
   `BGW_ASSERT(a_payload_stable, req_q && $past(req_q) |-> $stable(payload_addr_q) && $stable
                                 (payload_wdata_q) && $stable(payload_write_q), tck_i, trst_ni)
   `BGW_ASSERT_KNOWN(a_state_known, state_q, tck_i, trst_ni)
+
+  // Status crossing
+  `BGW_ASSERT(a_status_word_held, status_load |-> $stable(status_word_q), tck_i, trst_ni)
+  `BGW_ASSERT(a_status_word_kept, status_req_q != status_ack_core |=> $stable(status_word_q),
+              clk_i, rst_status_n)
+  `BGW_ASSERT_KNOWN(a_status_req_known, status_req_q, clk_i, rst_status_n)
 
 endmodule
