@@ -29,6 +29,14 @@ Unit                   Role                                                    R
                                                                                on ``por_n``
 =====================  ======================================================  ======================
 
+``bgw_warm_sync`` passes ``rst_ni`` through a ``bgw_sync`` without reset and
+then a third register on ``por_n``, whose output is ``warm_n``. The third
+register is held clear for one edge after ``por_n`` is released, so ``warm_n``
+rises at ``R + 2`` as section 3.2 of the specification gives. ``warm_enter``
+is high when the third register is set and its next value is clear. It is
+decoded from settled registers only, because it reaches the sticky counters
+and the APB hold through paths of nearly a whole cycle.
+
 2 Links between units
 =====================
 

@@ -117,13 +117,15 @@ leaves the power-on reset at edge ``R + 2``, as after a warm reset with
 ``W1`` = ``R + 2``. The first report taken after a power-on reset is one in
 cycle ``R + 2``.
 
-``rst_ni`` is the warm reset. It enters through a two-flop synchronizer that
-``por_ni`` clears, so the warm reset is asserted at the second edge after
-``rst_ni`` falls (edge ``W0``) and released at the second edge after it rises
-(edge ``W1``). ``rst_ni`` must stay low across at least two edges, and
-``clk_i`` must give at least three edges after ``rst_ni`` falls. A pulse
-shorter than that may be missed. The warm reset clears the following state at
-``W0`` and holds it cleared until ``W1``:
+``rst_ni`` is the warm reset. It enters through a two-flop synchronizer
+followed by a third register, which ``por_ni`` clears, so the warm reset is
+asserted at the third edge after ``rst_ni`` falls (edge ``W0``) and released
+at the third edge after it rises (edge ``W1``). The logic that acts in the
+cycle before ``W0`` reads the second flop and the third register, and no
+logic reads the flop that samples ``rst_ni``. ``rst_ni`` must stay low across
+at least two edges, and ``clk_i`` must give at least four edges after
+``rst_ni`` falls. A pulse shorter than that may be missed. The warm reset
+clears the following state at ``W0`` and holds it cleared until ``W1``:
 
 - the input registers and queues of both ports,
 - the eviction request, the eviction-owed bits and their order,

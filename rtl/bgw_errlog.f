@@ -1,4 +1,5 @@
 bgw_el_pkg.sv
+bgw_sync.sv
 bgw_rst_sync.sv
 bgw_warm_sync.sv
 bgw_ram_1r1w.sv

@@ -50,7 +50,7 @@ $(EL_RUNTIME)/stamp: $(EL_COV_MAIN) $(CURDIR)/dv/coverage/errlog.mk
 	@mkdir -p $(EL_RUNTIME)
 	@echo "verilator: runtime in $(EL_RUNTIME)"
 	@$(EL_VERILATOR) $(EL_COV_FLAGS) -Mdir $(EL_RUNTIME) --top-module bgw_warm_sync -I$(RTL_DIR) \
-	  $(RTL_DIR)/bgw_warm_sync.sv $(EL_COV_MAIN) > $(EL_RUNTIME)/verilator.log 2>&1
+	  $(RTL_DIR)/bgw_sync.sv $(RTL_DIR)/bgw_warm_sync.sv $(EL_COV_MAIN) > $(EL_RUNTIME)/verilator.log 2>&1
 	@$(MAKE) -s -C $(EL_RUNTIME) -j$(EL_COV_CXX_JOBS) -f Vtop.mk $(EL_COV_OPT) \
 	  $(EL_RUNTIME_OBJS) > $(EL_RUNTIME)/compile.log 2>&1 || (tail -n 20 $(EL_RUNTIME)/compile.log; exit 1)
 	@touch $@

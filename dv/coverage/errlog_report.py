@@ -26,7 +26,7 @@ _spec.loader.exec_module(base)
 base.FILE_LIST = ROOT / "rtl" / "bgw_errlog.f"
 base.EXCLUSIONS = HERE / "errlog_exclusions.txt"
 base.LABEL = "coverage-errlog"
-base.SUBSYSTEM = re.compile(r"^(bgw_el_\w+|bgw_errlog_top|bgw_ram_1r1w|bgw_warm_sync|"
+base.SUBSYSTEM = re.compile(r"^(bgw_el_\w+|bgw_errlog_top|bgw_ram_1r1w|bgw_sync|bgw_warm_sync|"
                             r"bgw_rst_sync)\.sv$")
 base.COVER_FILES = ("bgw_cover_errlog.sv",)
 base.NO_POINTS = {

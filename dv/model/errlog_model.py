@@ -277,6 +277,7 @@ class ErrlogModel:
         self.accesses = []
         self.lost_reports = [0, 0]
         self.displaced = []
+        self.warm_sync = [1, 1]
         self._power_on()
 
     # -------------------------------------------------------------------------
@@ -309,7 +310,8 @@ class ErrlogModel:
         self.irq_free = 0
         self.lookup_q = 0
         self.lookup_mask = 0
-        self.warm_sync = [0, 0]
+        self.warm_q = 0
+        self.warm_armed = 0
         self._warm_clear()
 
     def _warm_clear(self):
@@ -352,7 +354,7 @@ class ErrlogModel:
 
     @property
     def warm_active(self):
-        return self.warm_sync[1] == 0
+        return not self.warm_q
 
     # -------------------------------------------------------------------------
     # Outputs of the present cycle
@@ -500,6 +502,7 @@ class ErrlogModel:
     def step(self, pins):
         """Take the pins of the present cycle and move to the next cycle."""
         edge = self.edge + 1
+        meta, sync = self.warm_sync
         if not pins.por_ni:
             self._power_on()
             self.in_por = True
@@ -510,10 +513,13 @@ class ErrlogModel:
             if released:
                 self.in_por = False
         else:
-            warm_now = self.warm_sync[1] == 0
-            warm_next = self.warm_sync[0] == 0
-            self.warm_sync = [pins.rst_ni, self.warm_sync[0]]
-            self._edge(pins, edge, warm_now, warm_next)
+            warm_q = int(bool(sync and self.warm_armed))
+            self._edge(pins, edge, not self.warm_q, not warm_q)
+            self.warm_q = warm_q
+            self.warm_armed = 1
+        # The warm reset's first two stages have no reset and follow rst_ni
+        # through the power-on reset as well
+        self.warm_sync = [pins.rst_ni, meta]
         self.edge = edge
 
     def _edge(self, pins, e, warm_now, warm_next):
@@ -1176,12 +1182,20 @@ def self_check():
     bench.step(6)
     _expect([e.kind for e in model.log] == [EV_RETIRE, EV_TIMEOUT], "retire and timeout events")
 
-    # Warm reset with a report in the input register
+    # Warm reset low for two cycles: W0 and W1 at the third edge after each
+    # change of rst_ni, and a report in the input register in cycle W0 - 1
     bench = _Bench()
     model = bench.model
-    bench.report(0, Report(0, 3, 3), rst_ni=0)
+    fall = model.edge
     bench.step(rst_ni=0)
-    bench.step(4)
+    bench.report(0, Report(0, 3, 3), rst_ni=0)
+    edges = []
+    for _ in range(6):
+        active = model.warm_active
+        bench.step()
+        if model.warm_active != active:
+            edges.append(model.edge)
+    _expect(edges == [fall + 3, fall + 5], f"warm reset edges {edges}, rst_ni low in cycle {fall}")
     _expect(model.counter(0, "CORRECTABLE") == 1 and model.counter(0, "LOST") == 1,
             "report before the warm reset counted and lost")
     # A report in the cycle before a CTRL write's performing edge sees the old enable

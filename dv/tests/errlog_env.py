@@ -245,14 +245,14 @@ class ErrlogEnv:
         if clear_of_leak:
             await self.until(lambda: not self.model.leak_due(4), 64, "a gap between leak ticks")
         fall = self.cycle
-        self.warm_window = (fall, fall + low + 2)
+        self.warm_window = (fall, fall + low + 3)
         self.rst_ni = 0
         await self.cycles(low)
         self.rst_ni = 1
-        w1 = self.cycle + 2
+        w1 = self.cycle + 3
         await self.until_cycle(w1)
         self.warm_window = None
-        return fall + 2, w1
+        return fall + 3, w1
 
     # -------------------------------------------------------------------------
     # Waiting

@@ -282,8 +282,8 @@ async def report_before_warm_reset(env):
     env.tag.configure(rate=1.0, distinct=True)
     await env.cycles(30)
     fall = env.cycle
-    env.report_at(0, Report(0, 13, 3, 1, 1, 1), fall)
-    env.report_at(0, Report(1, 14, 4, 2, 2, 0), fall + 1)
+    env.report_at(0, Report(0, 13, 3, 1, 1, 1), fall + 1)
+    env.report_at(0, Report(1, 14, 4, 2, 2, 0), fall + 2)
     await env.warm_reset(low=3)
     env.tag.stop()
     await settled(env)

@@ -47,7 +47,7 @@ async def transfer_due_at_warm_entry(env):
     """A write whose performing edge would be W0 waits and is performed once after the reset."""
     for offset in range(-1, 3):
         await env.cycles(20)
-        write = env.post(1, "IRQ_ENABLE", 0x100 + offset + 1, at=env.cycle + offset + 1)
+        write = env.post(1, "IRQ_ENABLE", 0x100 + offset + 1, at=env.cycle + offset + 2)
         await env.warm_reset(low=3)
         await write.done.wait()
         env.check()

@@ -370,7 +370,7 @@ async def command_across_warm_reset(env):
     for k in range(6):
         start = env.cycle + 2
         env.post(1, "CMD", cmd_word((1500 + k, 2), OP_INSERT_EVICT), at=start)
-        await env.until_cycle(start + k)
+        await env.until_cycle(start + k - 1)
         await env.warm_reset(low=3)
         await settled(env)
         status = await env.read("CMD_STATUS")
@@ -393,7 +393,7 @@ async def candidate_across_warm_reset(env):
     for k in range(8):
         start = env.cycle + 2
         env.report_at(0, Report(1, 1600 + k, 4, 3, 3, 0), start)
-        await env.until_cycle(start + 4 + k)
+        await env.until_cycle(start + 3 + k)
         await env.warm_reset(low=3)
         await settled(env)
         assert (await result_of(env, (1600 + k, 4), OP_REMOVE))[0] == RES_OK, k
@@ -408,7 +408,7 @@ async def acks_across_warm_reset(env):
         env.ack_at(cycle % 64, cycle)
     await env.until_cycle(fall)
     w0, w1 = await env.warm_reset(low=3)
-    assert (w0, w1) == (fall + 2, fall + 5)
+    assert (w0, w1) == (fall + 3, fall + 6)
     await env.cycles(8)
     assert await env.read("STALE_ACKS") == 8
     await env.audit()

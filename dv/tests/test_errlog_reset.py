@@ -59,7 +59,7 @@ async def warm_reset_in_traffic(env):
     await traffic(env)
     for low in (2, 3, 7):
         await env.cycles(400)
-        release = env.cycle + low + 2
+        release = env.cycle + low + 3
         read = first_cycle(env, release, "IRQ_STATUS")
         _, w1 = await env.warm_reset(low=low)
         assert w1 == release
@@ -78,7 +78,7 @@ async def access_during_reset(env):
     read = env.post(0, "UNTRACKED", at=fall + 3)
     await env.warm_reset(low=4)
     await read.done.wait()
-    write = env.post(1, "THRESHOLD", 5, at=env.cycle + 2)
+    write = env.post(1, "THRESHOLD", 5, at=env.cycle + 3)
     await env.warm_reset(low=3)
     await write.done.wait()
     assert await env.read("THRESHOLD") == 5
