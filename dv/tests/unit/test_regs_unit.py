@@ -1160,6 +1160,34 @@ async def test_boot(dut):
 
 
 @cocotb.test()
+async def test_boot_prepare_chain_error(dut):
+    """A boot whose preparation of group 4 fails ends without pass."""
+    def prepare_status(group, count):
+        if group == 4:
+            return {"err": 1, "code": ERR_CHAIN}
+        return {}
+
+    env = await setup(dut, boot=True, prepare_status=prepare_status, image_valid=False)
+    await release(dut)
+    for _ in range(400):
+        if int(dut.bisr_done_o.value):
+            break
+        for _ in range(1000):
+            await RisingEdge(dut.clk_i)
+    assert int(dut.bisr_done_o.value) == 1
+    assert int(dut.bisr_pass_o.value) == 0
+    apb = Apb(dut)
+    status = await apb.read(STATUS)
+    assert status & (ST_BUSY | ST_DONE | ST_PASS | ST_ERROR | ST_BOOT) == (
+        ST_DONE | ST_ERROR | ST_BOOT)
+    assert await apb.read(ERROR) == ERR_CHAIN
+    assert await apb.read(IRQ_STATUS) == IRQ_DONE | IRQ_ERROR
+    assert [g for _, g in env.sessions] == [g for g in range(17) if g != 4]
+    assert 4 not in [c[1] for c in env.cmds if c[0] == "merge"]
+    check_env(env)
+
+
+@cocotb.test()
 async def test_fuse_commands(dut):
     """Load and programming report the repair unit's error and finish."""
     env = await setup(dut, image_valid=False,
