@@ -109,14 +109,15 @@ unit, no start is waiting for the engine, fewer than two prepared sessions are
 still open, every closed session has been merged, and ``idle_free_i`` is high
 on all eight slots. ``Prepare(g)`` is then issued, and on its ``done_i``
 without an error the session is offered to the engine on ``start_valid_o``.
+The engine takes one start while a session runs, so the next group is
+prepared and started during the current session and follows it with no idle
+cycle.
 
 A ``Prepare`` that ends with an error has failed its chain update and opened
 no collection bank. The session is then neither queued nor offered to the
 engine, and the next group or queued retest is prepared as if ``g`` had not
 been in the mask. The error is kept in ``ERROR`` like any other, and a flag
-of the run keeps ``PASS`` and ``bisr_pass_o`` clear at its end. The engine takes one
-start while a session runs, so the next group is prepared and started during
-the current session and follows it with no idle cycle.
+of the run keeps ``PASS`` and ``bisr_pass_o`` clear at its end.
 
 When the eight markers of a session have returned on ``eos_i``, the session
 is closed. A normal marker leads to ``Merge(g)`` with ``apply`` set to
