@@ -710,6 +710,41 @@ async def test_prepare_chain_error(dut):
 
 
 @cocotb.test()
+@cocotb.parametrize(delay=[0, 1, 2, 3, 100])
+async def test_abort_prepare_chain_error(dut, delay):
+    """ABORT around a preparation that fails while another group runs."""
+    def prepare_status(group, count):
+        if group == 5:
+            return {"err": 1, "code": ERR_CHAIN}
+        return {}
+
+    env = await setup(dut, prepare_status=prepare_status)
+    await release(dut)
+    apb = Apb(dut)
+    await program_one_read(apb)
+    await apb.write(GROUP_MASK, (1 << 2) | (1 << 5))
+    await apb.write(CMD, CMD_RUN)
+    for _ in range(4000):
+        if ("prepare", 5, 0) in env.cmds:
+            break
+        await RisingEdge(dut.clk_i)
+    for _ in range(delay):
+        await RisingEdge(dut.clk_i)
+    await apb.write(CMD, CMD_ABORT)
+    status = await wait_idle(dut, apb, 100)
+    assert status & (ST_ABORTED | ST_DONE | ST_ERROR | ST_PASS) == (
+        ST_ABORTED | ST_DONE | ST_ERROR)
+    assert await apb.read(ERROR) == ERR_CHAIN
+    assert await apb.read(IRQ_STATUS) == IRQ_DONE | IRQ_ERROR
+    for _ in range(20):
+        await RisingEdge(dut.clk_i)
+    assert env.cmds == [("prepare", 2, 0), ("prepare", 5, 0), ("abort", 2, 0)], env.cmds
+    assert [m[1:] for m in env.markers] == [(2, 1)], env.markers
+    assert all(b[0] == "free" for b in env.banks), env.banks
+    check_env(env)
+
+
+@cocotb.test()
 async def test_busy_rules(dut):
     """Commands and protected writes while busy are refused; abort is taken."""
     env = await setup(dut)
