@@ -40,6 +40,7 @@ CI_UNIT_SUITES := \
 # DR-9                                      ci_tap            test_dr9_window_reads
 # SR-2                                      ci_tap_reset      test_done_rule_and_pending_reset
 # SR-3                                      ci_tap_reset      test_tap_reset_alone
+# TAP status word, one value of the core    tap_status_tb     test_status_word_at_run_end
 # DR-1, DR-2, DR-5, analysis                analyze (unit)    search_cap_maps, bank_switch, abort_marker
 # DR-7, boot sequence                      regs_unit (unit)  test_boot
 # Soft repair with retest                   regs_unit (unit)  test_run_retest
@@ -53,6 +54,7 @@ CI_UNIT_SUITES := \
 # Errors and PSLVERR                        ci_lbist_ctl      start_outside_lbist_mode
 # Interrupt                                 ci_lbist_ctl      irq_event_and_clear
 # APB and TAP in the same cycle             ci_lbist_ctl      apb_tap_same_register
+# TAP status word and MODE                  lbist_tap_status  status_word_at_run_end_and_mode_change
 # Abort                                     ci_lbist_reset    abort_at_acknowledge
 # Clock controller, core reset, LR-2        ci_lbist_reset    core_reset_each_phase
 # Slice reset                               ci_lbist_reset    slice_reset_each_phase
@@ -129,6 +131,9 @@ $(eval $(call ci_lbist_suite,ci_lbist_tester,tb_lbist,test_lbist_tester,$(TESTER
 # offsets against the edge monitor, the tester-mode entry after an exit and the
 # cases the specification had left open, a few seconds each
 CI_WHOLE_SUITES := lbist_core_reset_run lbist_core_reset_tester lbist_mode_entry lbist_gaps
+
+# The TAP status word on both tops with the synchronizer model, one test each
+CI_WHOLE_SUITES += tap_status_tb lbist_tap_status
 
 # Suites of make test, the longest first, so that the parallel run ends sooner
 CI_TEST_TARGETS := $(addprefix test-,$(CI_SUITES) $(CI_UNIT_SUITES) $(CI_WHOLE_SUITES))

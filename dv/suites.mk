@@ -45,6 +45,24 @@ $(eval $(call suite,slice_d1,tb_slice,test_top_path,$(SLICE) -GDepth=1,^(?!.*boo
 $(eval $(call suite,tap_tb,tb_slice,test_top_tap,$(SLICE) -GDepth=1 +tap_part=main))
 $(eval $(call suite,tap_reset_tb,tb_slice,test_top_tap,$(SLICE) -GDepth=1 +tap_part=reset))
 
+# The TAP status word on the slice with the synchronizer model, whose flops
+# resolve a changing bit one cycle late at random. Only the TAP's crossings
+# draw, the others keep the exact timing that their assertions check.
+SYNC_MODEL      := $(CURDIR)/dv/tb/bgw_sync_metastable.sv
+SYNC_MODEL_ARGS := +sync_seed=$(SEED) +sync_scope=u_tap
+sync_model_list  = $(patsubst %/bgw_sync.sv,$(SYNC_MODEL),$(1))
+
+# $(call sync_suite,name,toplevel,test modules,sources and parameters,test filter)
+define sync_suite
+SUITES += $(1)
+.PHONY: test-$(1)
+test-$(1):
+	$$(call sim_cocotb,$(BUILD)/$(1),$(2),$(3),$(call sync_model_list,$(RTL_FILES)) $(4),$(SEED),$(5))
+	@$(PYTHON) dv/check_results.py $(BUILD)/$(1)/results.xml
+endef
+
+$(eval $(call sync_suite,tap_status_tb,tb_slice,test_top_tap,$(SLICE) -GDepth=1 +tap_part=status $(SYNC_MODEL_ARGS)))
+
 # Sessions under functional traffic at collar depths 1 and 3, two tests a
 # suite so that no suite holds up the parallel run
 FUNC_SESSIONS := \.(back_to_back_sessions|all_backgrounds)$$

@@ -9,9 +9,11 @@ import cocotb
 from cocotb.simtime import get_sim_time
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
-from lbist_env import ALL_WORD, CLK_PERIOD_PS, IR_REG, TCK_PERIOD_PS, RunConfig, lbist_test
+from lbist_env import (ALL_WORD, CLK_PERIOD_PS, IR_REG, IR_STATUS, TAP_STATUS_BITS, TCK_PERIOD_PS,
+                       RunConfig, lbist_test)
 from model import lbist_model as lm
 from model.lbist_model import REG
+from tap_status_poll import IrqWatch, StatusPoller, StatusTimeline, model_delays
 from test_lbist_ctl import TimedApb, by_edge, check_reset_values, configure, level, read_all
 from test_lbist_ctl_reset import CORE_RESET_EDGES
 from test_lbist_edges import LOW_PHASE_PS, at_offset, first_edge_after, release_pin
@@ -836,3 +838,132 @@ async def core_reset_before_tap_result(env):
         assert (data, err) == (lm.MODE_FUNCTIONAL, 0), f"{label}: TAP read of MODE {data} err {err}"
 
     await each_case(env, bench, RESULT_CASES, body)
+
+
+# -----------------------------------------------------------------------------
+# Status word across the clock crossing
+# -----------------------------------------------------------------------------
+def tap_word(status, mode):
+    """STATUS bits 7:0 and MODE in bits 9:8, as the STATUS instruction captures them."""
+    return (mode << 8) | status
+
+
+async def timed_write(env, name, data):
+    """APB write; returns (the time before it, the time after it), between which it is performed."""
+    before = now_ps()
+    err = await env.apb_write(REG[name], data)
+    assert err == 0, f"write of {data:#x} to {name} refused"
+    return before, now_ps()
+
+
+async def poll_from_idle(env):
+    """STATUS into the instruction register, then chained STATUS scans from Run-Test/Idle."""
+    await env.tap.scan("STATUS", 0)
+    poller = StatusPoller(env.dut, TAP_STATUS_BITS)
+    poller.start()
+    return poller
+
+
+@lbist_test(test_clock=False)
+async def status_word_at_run_end_and_mode_change(env):
+    """STATUS polled through the TAP while runs start and end, while MODE goes from a tester
+    mode to LBIST, and across a TAP reset and a core reset: every capture is a word that the
+    status and MODE held within the capture's age window."""
+    dut = env.dut
+    tap = await env.tap_init()
+    config = RunConfig(seed=0x5E1F, patterns=2, shift_len=env.max_len)
+    problems = []
+
+    # The first run takes the slice, so TEST_MODE is set from then on
+    await env.run_and_check(config, "first run")
+    passed = tap_word(lm.STATUS_DONE | lm.STATUS_PASS | lm.STATUS_TEST_MODE, lm.MODE_LBIST)
+    running = tap_word(lm.STATUS_BUSY | lm.STATUS_TEST_MODE, lm.MODE_LBIST)
+    compressed = tap_word(lm.STATUS_DONE | lm.STATUS_PASS | lm.STATUS_TEST_MODE,
+                          lm.MODE_COMPRESSED)
+    timeline = StatusTimeline(passed, TCK_PERIOD_PS, CLK_PERIOD_PS)
+    irq = IrqWatch(dut)
+    period_cycles = (TAP_STATUS_BITS + 4) * TCK_PERIOD_PS // CLK_PERIOD_PS
+
+    # Runs whose ends step across the capture period
+    poller = await poll_from_idle(env)
+    for index in range(period_cycles // 4):
+        written = await configure(env, config, irq_enable=lm.IRQ_DONE)
+        env.predict(written)
+        await poller.next_capture()
+        await env.cycles(1 + 4 * index)
+        earliest, latest = await timed_write(env, "CMD", lm.CMD_START)
+        timeline.change(earliest, latest, running)
+        rise = await irq.next_rise(index, written.cycles() + 400)
+        timeline.change(rise - 2 * CLK_PERIOD_PS, rise, passed)
+        await env.cycles(2 * period_cycles)
+    await poller.stop()
+    dut._log.info(f"runs: {timeline.summary(poller.captures)}")
+    problems += timeline.check(poller.captures, "runs", TAP_STATUS_BITS)
+
+    # Compressed mode entered through the TAP, then LBIST written by APB at a
+    # time that steps across the capture period
+    mode_captures = []
+    for index in range(period_cycles // 4):
+        before = now_ps()
+        err = await tap.write(REG["MODE"], lm.MODE_COMPRESSED)
+        assert err == 0, "TAP write of compressed mode refused"
+        timeline.change(before, now_ps(), compressed)
+        poller = await poll_from_idle(env)
+        await poller.next_capture()
+        await env.cycles(1 + 4 * index)
+        earliest, latest = await timed_write(env, "MODE", lm.MODE_LBIST)
+        timeline.change(earliest, latest, passed)
+        await env.cycles(2 * period_cycles)
+        await poller.stop()
+        mode_captures += poller.captures
+        problems += timeline.check(poller.captures, f"mode change {index}", TAP_STATUS_BITS)
+    dut._log.info(f"mode changes: {timeline.summary(mode_captures)}")
+
+    # A TAP reset alone, then STATUS captured at the earliest edge after it,
+    # the 13th rising edge after the reset ends
+    tap.jtag.clock_gated = True
+    await FallingEdge(dut.tck_i)
+    dut.trst_ni.value = 0
+    dut.tms_i.value = 1
+    for _ in range(3):
+        await FallingEdge(dut.tck_i)
+    dut.trst_ni.value = 1
+    for tms in (1, 0, 1, 1, 0, 0):
+        await FallingEdge(dut.tck_i)
+        dut.tms_i.value = tms
+    for bit in range(4):
+        await FallingEdge(dut.tck_i)
+        dut.tms_i.value = int(bit == 3)
+        dut.tdi_i.value = (IR_STATUS >> bit) & 1
+    await FallingEdge(dut.tck_i)
+    dut.tms_i.value = 1
+    await RisingEdge(dut.tck_i)
+    poller = StatusPoller(dut, TAP_STATUS_BITS)
+    poller.start()
+    await poller.next_capture()
+    await poller.next_capture()
+
+    # A core reset alone in mid-polling. STATUS and MODE return to zero, and
+    # TEST_MODE comes back with the end of the reset because the slice stays
+    # taken and its synchronizer is not reset.
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 0
+    fall = now_ps()
+    timeline.change(fall, fall + 4 * CLK_PERIOD_PS, 0)
+    await env.cycles(3 * period_cycles)
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+    rise = now_ps()
+    timeline.change(rise, rise + 5 * CLK_PERIOD_PS, tap_word(lm.STATUS_TEST_MODE, 0))
+    await env.cycles(2 * period_cycles)
+    await poller.stop()
+    tap.park()
+    problems += timeline.check(poller.captures, "TAP reset and core reset", TAP_STATUS_BITS)
+
+    first = poller.captures[0][1]
+    if first != passed:
+        problems.append(f"first capture after the TAP reset {first:#05x}, expected {passed:#05x}")
+    delays = model_delays(dut.u_top.u_tap)
+    dut._log.info(f"synchronizer model held back {delays} bits of the TAP's synchronizers")
+    assert delays, "no bit held back: the synchronizer model is not in place"
+    assert not problems, f"{len(problems)} problems:\n  " + "\n  ".join(problems[:25])

@@ -12,6 +12,7 @@ from model import repair_model as rm
 from model.march_model import FAULT_STUCK1, Fault, parse_program
 from slice_env import CLK_PERIOD_PS, SliceEnv
 from tap_states import NEXT, covering_walk
+from tap_status_poll import IrqWatch, StatusPoller, StatusTimeline, model_delays
 
 # TCK is twelve core cycles, so the two clocks keep one phase for the whole run
 TCK_PERIOD_PS = 12 * CLK_PERIOD_PS
@@ -994,4 +995,112 @@ async def test_core_reset_alone(dut):
     if err or final != 0x00321:
         problems.append(f"TAP write after core reset: err {err}, GROUP_MASK 0x{final:05x}")
     dut._log.info("STATUS reads around the core reset: %s", errors)
+    report(problems)
+
+
+# -----------------------------------------------------------------------------
+# Status word across the clock crossing
+# -----------------------------------------------------------------------------
+STATUS_PROGRAM = parse_program("""
+    up col w0
+""")
+
+# Status words of the interface specification: BUSY, DONE, PASS and IMAGE_VALID
+# from bit 0 up
+WORD_LOADED = 0b0000_1010
+WORD_RUNNING = 0b0000_1001
+WORD_PASSED = 0b0000_1110
+WORD_RESET = 0
+
+
+@part("status", limit_us=300)
+async def test_status_word_at_run_end(dut):
+    """STATUS polled through the TAP while runs start and end, across a TAP reset and a core
+    reset: every capture is a word that the status held within the capture's age window."""
+    bench = Bench(dut)
+    tap = await bench.start()
+    env = bench.env
+    regs = env.regs
+    problems = []
+    clk_ps = CLK_PERIOD_PS
+
+    def now():
+        return round(get_sim_time("ps"))
+
+    await env.fuse_load()
+    await env.program(STATUS_PROGRAM)
+    await env.write("GROUP_MASK", 1)
+    await env.write("CTRL", 0)
+    await env.write("IRQ_STATUS", 0xFFFFFFFF)
+    await env.write("IRQ_ENABLE", regs.IRQ_DONE)
+    status = await env.status()
+    assert status & 0x3F == WORD_LOADED, f"STATUS 0x{status:08x} after FUSE_LOAD"
+    timeline = StatusTimeline(WORD_LOADED, TCK_PERIOD_PS, clk_ps)
+    irq = IrqWatch(dut)
+
+    await tap.scan("STATUS", 0)
+    tap.free_run()
+    poller = StatusPoller(dut, 8)
+    poller.start()
+
+    # Runs whose ends step across the capture period, so that some end falls
+    # on each phase of the TCK edges
+    period_cycles = 12 * TCK_PERIOD_PS // clk_ps
+    for index in range(36):
+        await poller.next_capture()
+        await ClockCycles(dut.clk_i, 1 + (4 * index) % period_cycles)
+        before = now()
+        err, _, _ = await bench.apb_at(1, regs.CMD_OFFSET, regs.CMD_RUN)
+        assert not err, f"run {index}: RUN refused"
+        timeline.change(before, now(), WORD_RUNNING)
+        rise = await irq.next_rise(index, 20_000)
+        timeline.change(rise - 2 * clk_ps, rise, WORD_PASSED)
+        await ClockCycles(dut.clk_i, 2 * period_cycles)
+        await env.write("IRQ_STATUS", regs.IRQ_DONE)
+
+    # A TAP reset alone, then STATUS captured at the earliest edge after it,
+    # which must show the word the core holds
+    await poller.stop()
+    dut._log.info("runs: %s", timeline.summary(poller.captures))
+    problems += timeline.check(poller.captures, "runs", 8)
+    await FallingEdge(dut.tck_i)
+    dut.trst_ni.value = 0
+    dut.tms_i.value = 1
+    tap.tracker.reset()
+    for _ in range(3):
+        await FallingEdge(dut.tck_i)
+    dut.trst_ni.value = 1
+    # The reset ends at the second rising edge after the pin. The shortest path
+    # to a STATUS capture follows, whose capture edge is the 13th after it.
+    await tap.step(1)
+    for tms in (0, 1, 1, 0, 0):
+        await tap.step(tms)
+    await tap.shift(4, IR_STATUS)
+    await tap.step(1)
+    poller = StatusPoller(dut, 8)
+    poller.start()
+    await poller.next_capture()
+    await poller.next_capture()
+
+    # A core reset alone in mid-polling, with the pin low for several TCK periods
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 0
+    timeline.change(now(), now(), WORD_RESET)
+    await ClockCycles(dut.clk_i, 3 * period_cycles)
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+    await ClockCycles(dut.clk_i, 2 * period_cycles)
+    await poller.stop()
+    tap.free_run()
+    problems += timeline.check(poller.captures, "TAP reset and core reset", 8)
+
+    first = poller.captures[0][1]
+    if first != WORD_PASSED:
+        problems.append(f"first capture after the TAP reset 0b{first:08b}, "
+                        f"expected 0b{WORD_PASSED:08b}")
+    if poller.captures[-1][1] != WORD_RESET:
+        problems.append(f"last capture after the core reset 0b{poller.captures[-1][1]:08b}")
+    delays = model_delays(dut.u_top.u_tap)
+    dut._log.info("synchronizer model held back %d bits of the TAP's synchronizers", delays)
+    assert delays, "no bit held back: the synchronizer model is not in place"
     report(problems)
