@@ -773,6 +773,41 @@ these fields until an access completes after the reset.
 8.4 Status register
 -------------------
 
-The 8-bit status data register captures, from bit 0 up: ``BUSY``, ``DONE``,
-``PASS``, ``IMAGE_VALID``, ``ERROR``, ``BOOT_DONE``, ``bisr_done_o`` and
-``bisr_pass_o``, each through a two-flop synchronizer.
+The 8-bit status data register captures the status word listed below.
+
+===  ===============  ===========================
+Bit  Field            Source
+===  ===============  ===========================
+0    ``BUSY``         ``STATUS.BUSY``
+1    ``DONE``         ``STATUS.DONE``
+2    ``PASS``         ``STATUS.PASS``
+3    ``IMAGE_VALID``  ``STATUS.IMAGE_VALID``
+4    ``ERROR``        ``STATUS.ERROR``
+5    ``BOOT_DONE``    ``STATUS.BOOT_DONE``
+6    ``bisr_done_o``  Port level
+7    ``bisr_pass_o``  Port level
+===  ===============  ===========================
+
+The word crosses to the test clock whole. Every capture shows a word that the
+core held in one cycle, so bits that change at one core edge are always seen
+together, such as ``BUSY``, ``DONE`` and ``PASS`` at the end of a command. The
+core samples its status again only after the test clock side has taken the
+previous sample, and the copy on the test clock side is renewed every 3 or 4
+TCK cycles.
+
+Capture-DR loads the word that the core held 4 core cycles before some core
+edge between the eighth and the third rising edge of ``tck_i`` before the
+capture edge. A status change is therefore seen by every capture that comes
+more than 8 TCK cycles and 4 core cycles after it, and by no capture that
+comes less than 3 TCK cycles after it. The bounds count rising edges of
+``tck_i``, so they also hold when TCK pauses between scans. They require
+``tck_i`` at 50 MHz or below.
+
+A core reset does not reset the crossing. While the core reset is asserted
+the word is zero, because ``STATUS`` is at its reset value and both ports are
+low, and captures follow it with the age given above. A TAP reset clears the
+copy on the test clock side to zero and restarts the crossing. With ``clk_i``
+running, the first word arrives by the fourth rising edge of ``tck_i`` after
+the TAP reset ends. A STATUS capture cannot come earlier, because the
+instruction register holds IDCODE after the reset and the shortest path to a
+STATUS capture ends at the 13th rising edge.

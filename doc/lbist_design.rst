@@ -24,7 +24,7 @@ Unit                 Clock               Role
 ``bgw_lb_occ``       core, drives scan   Gates, multiplexer, owners, tester capture bursts
 ``bgw_lb_decomp``    scan                LFSR, injection, phase shifter, chain inputs
 ``bgw_lb_compact``   scan                Mask, MISR, channel outputs
-``bgw_tap``          TCK                 Instance with ``StatusW = 10`` and its own IDCODE
+``bgw_tap``          TCK, core           Instance with ``StatusW = 10`` and its own IDCODE
 ===================  ==================  ===================================================
 
 2 Unit interfaces
@@ -134,7 +134,9 @@ gate enable or the multiplexer select is computed (the sequencer's take and
 pulse, the burst and select strobes, the tester gate's enable, and the mode,
 configuration, start and abort registers and the TAP requests before them)
 is therefore cleared at a clock edge, with a whole cycle before the next edge
-that uses it. The asynchronous clear of the earlier revision could change one
+that uses it. The TAP's status crossing is not reset by the core reset. Both
+its halves take the TAP reset, so a core reset alone leaves it carrying the
+core's reset status, and its core half drives nothing but the crossing. The asynchronous clear of the earlier revision could change one
 of them inside the setup window of an edge and leave ``test_mode_o``, the
 functional owner or the select metastable, or cut a pulse in a gate's latch.
 The release is at the same edge as that of ``bgw_rst_sync``. A synchronous
@@ -224,7 +226,9 @@ caught only with ``K`` of 2 or more; a masked X chain under two X values; the
 interval signature of a shorter run; abort at each phase; each error of the
 specification's section 8; a core, slice and TAP reset alone at each phase,
 with an access in the first cycle after each; APB and TAP in the same cycle;
-a random start state; the boot run twice with different X values; the tester
+STATUS captured through the TAP while runs end and ``MODE`` changes, with a
+synchronizer model that resolves each changing bit at random (suite
+``lbist_tap_status``); a random start state; the boot run twice with different X values; the tester
 modes with encoded patterns, capture and unload, bypass with a broken chain,
 mode changes and resets in a tester mode; and the review findings LR-1 to
 LR-5.

@@ -580,7 +580,13 @@ a TAP write to the same register lands last. The TAP's register-access and
 status instructions are those of ``bgw_top`` (``IDCODE`` 0001,
 ``REG_ACCESS`` 1000, ``STATUS`` 1001, ``BYPASS`` 1111). The ``STATUS``
 instruction captures 10 bits: ``STATUS`` bits 7:0 in bits 7:0 and ``MODE`` in
-bits 9:8.
+bits 9:8. The ten bits cross to the TCK domain as one word, with the age
+bounds and the reset behaviour of the status register of ``bgw_top``
+(Bangweulu-BISR interface specification, section 8.4). A capture therefore
+shows ``STATUS`` and ``MODE`` as they stood together in one core cycle, and
+never a ``MODE`` of 0 or 3 while ``MODE`` changes between 1 and 2. The word is
+zero from the cycle after edge ``r`` of a core reset until the reset ends, and
+it then follows ``STATUS`` and ``MODE`` again, ``TEST_MODE`` included.
 
 A TAP register access is handed to the core at the first rising edge of
 ``clk_i`` after the TCK edge that issues it (the rising edge of ``tck_i``
