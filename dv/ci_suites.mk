@@ -28,6 +28,7 @@ CI_UNIT_SUITES := \
 # Memory BISR
 # March engine, back-to-back sessions, DR-6 ci_path_d1        test_back_to_back_data_tag
 # Reset, first access after it              ci_path_d1        test_first_access_after_reset
+# Core reset at clk_i edges                 ci_core_reset     reset_in_load_strobe
 # APB slave and PSLVERR                     ci_path_d1        test_pslverr_cases
 # Collars at depth 3, SR-4, abort           ci_review_d3      abort_before_last_op
 # SR-5                                      ci_review_d3      reset_between_body_and_kind
@@ -72,7 +73,8 @@ CI_UNIT_SUITES := \
 #   repair_fuse_tb repair_tb repair_err_tb repair_load_tb repair_boot_tb
 #   slice_boot slice_d3 slice_d1 tap_tb tap_reset_tb func_d3 func_d1
 #   func_d3_repair func_d1_repair abort_d1 abort_d3 collect_top corner_d1
-#   corner_d3 review_d3 and every lbist_* suite on tb_lbist but those of
+#   corner_d3 review_d3 core_reset_d1 core_reset_d3 and every lbist_* suite on
+#   tb_lbist but those of
 #   CI_WHOLE_SUITES
 
 ci_empty  :=
@@ -111,6 +113,8 @@ $(eval $(call ci_suite,ci_path_d1,tb_slice,test_top_path,$(SLICE) -GDepth=1,\
 $(eval $(call ci_suite,ci_review_d3,tb_slice,test_top_review,$(SLICE) -GDepth=3,\
   abort_before_last_op reset_between_body_and_kind))
 $(eval $(call ci_suite,ci_collect_d3,tb_slice,test_top_collect,$(SLICE) -GDepth=3,empty_sessions))
+$(eval $(call ci_suite,ci_core_reset,tb_slice,test_top_core_reset,$(SLICE_TB) -GDepth=1 $(TRAFFIC),\
+  reset_in_load_strobe))
 
 # Logic test subsystem on its harness
 $(eval $(call ci_lbist_suite,ci_lbist_run,tb_lbist,test_lbist_run,$(LBIST_RUN),\

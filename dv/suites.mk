@@ -19,8 +19,8 @@ START_PART_bgw_tap_core           := bgw_tap_core
 
 # The longest suites come first, so the parallel run ends sooner
 SLICE_TB := $(CURDIR)/dv/tb/bgw_sram_model.sv $(CURDIR)/dv/tb/bgw_fuse_model.sv \
-            $(CURDIR)/dv/tb/bgw_func_traffic.sv $(CURDIR)/dv/tb/tb_slice.sv \
-            $(RTL_DIR)/bgw_collar.sv
+            $(CURDIR)/dv/tb/bgw_func_traffic.sv $(CURDIR)/dv/tb/bgw_edge_monitor.sv \
+            $(CURDIR)/dv/tb/tb_slice.sv $(RTL_DIR)/bgw_collar.sv
 
 # Functional traffic on every macro, with a scoreboard per macro. The other
 # slice suites run without it by default, because it lengthened corner_d1 and
@@ -57,6 +57,11 @@ $(eval $(call suite,func_d1_repair,tb_slice,test_top_func,$(SLICE_TB) -GDepth=1 
 # Random abort placements at collar depths 1 and 3
 $(eval $(call suite,abort_d1,tb_slice,test_top_abort,$(SLICE) -GDepth=1))
 $(eval $(call suite,abort_d3,tb_slice,test_top_abort,$(SLICE) -GDepth=3))
+
+# Core resets off the clock grid in strobe, fuse and hold cycles, under
+# functional traffic at collar depths 1 and 3
+$(eval $(call suite,core_reset_d1,tb_slice,test_top_core_reset,$(SLICE_TB) -GDepth=1 $(TRAFFIC)))
+$(eval $(call suite,core_reset_d3,tb_slice,test_top_core_reset,$(SLICE_TB) -GDepth=3 $(TRAFFIC)))
 
 # Collection and analysis on the slice
 $(eval $(call suite,collect_top,tb_slice,test_top_collect,$(SLICE) -GDepth=3))

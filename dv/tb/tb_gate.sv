@@ -122,7 +122,8 @@ module tb_gate
     .fuse_pg_req_o       (fuse_pg_req),
     .fuse_pg_addr_o      (),
     .fuse_pg_data_o      (),
-    .fuse_pg_ack_o       ()
+    .fuse_pg_ack_o       (),
+    .edge_errors_o       ()
   );
 
   // ---------------------------------------------------------------------------

@@ -88,7 +88,10 @@ module tb_slice
   output logic [31:0]                   func_writes_o,
   output logic [31:0]                   func_dropped_o,
   output logic [31:0]                   func_hold_cycles_o,
-  output logic [31:0]                   func_errors_o
+  output logic [31:0]                   func_errors_o,
+
+  // Outputs that changed between clk_i edges
+  output logic [31:0]                   edge_errors_o
 );
 
   assign cfg_depth_o        = 2'(Depth);
@@ -215,6 +218,8 @@ module tb_slice
   logic [31:0] macro_dropped [NumMacros];
   logic [31:0] macro_holds   [NumMacros];
   logic [31:0] macro_errors  [NumMacros];
+  logic [31:0] collar_edge_errors [NumMacros];
+  logic [31:0] top_edge_errors;
 
   initial begin
     int unsigned on;
@@ -232,12 +237,14 @@ module tb_slice
     func_dropped_o       = '0;
     func_hold_cycles_o   = '0;
     func_errors_o        = '0;
+    edge_errors_o        = top_edge_errors;
     for (int m = 0; m < NumMacros; m++) begin
       func_reads_checked_o += macro_reads[m];
       func_writes_o        += macro_writes[m];
       func_dropped_o       += macro_dropped[m];
       func_hold_cycles_o   += macro_holds[m];
       func_errors_o        += macro_errors[m];
+      edge_errors_o        += collar_edge_errors[m];
     end
   end
 
@@ -338,6 +345,15 @@ module tb_slice
           .mem_wdata_o  (mem_wdata),
           .mem_rdata_i  (mem_rdata)
         );
+
+        bgw_edge_monitor #(
+          .Width (3 + MemAddrW + Bits),
+          .Name  ("collar outputs")
+        ) u_edge_monitor (
+          .clk_i     (clk_i),
+          .signals_i ({func_hold_o[Macro], mem_ce, mem_we, mem_addr, mem_wdata}),
+          .errors_o  (collar_edge_errors[Macro])
+        );
       end else begin : g_no_collar
         assign fail               = '0;
         assign func_hold_o[Macro] = 1'b0;
@@ -346,6 +362,7 @@ module tb_slice
         assign mem_we             = 1'b0;
         assign mem_addr           = '0;
         assign mem_wdata          = '0;
+        assign collar_edge_errors[Macro] = '0;
       end
 
       bgw_sram_model #(
@@ -380,6 +397,19 @@ module tb_slice
       assign group_fail[g][s] = fail;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Controller outputs that face logic outside the core reset
+  // ---------------------------------------------------------------------------
+  bgw_edge_monitor #(
+    .Width ($bits(bgw_test_req_t) + 1 + 2 * NumGroups + 2 + 2 * FuseAddrW + FuseWordW),
+    .Name  ("controller outputs")
+  ) u_edge_monitor (
+    .clk_i     (clk_i),
+    .signals_i ({test_req, rep_sdi, rep_shift, rep_update, fuse_rd_req, fuse_rd_addr,
+                 fuse_pg_req, fuse_pg_addr, fuse_pg_data}),
+    .errors_o  (top_edge_errors)
+  );
 
   // ---------------------------------------------------------------------------
   // Per-slot merge of the seventeen reports

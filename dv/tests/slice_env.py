@@ -419,12 +419,15 @@ class SliceEnv:
         return fresh
 
     async def reset(self, boot_en=0, cycles=5, tap=True):
-        """Assert the core reset (and the TAP reset) for ``cycles`` cycles.
+        """Hold ``rst_ni`` (and ``trst_ni``) low from a falling edge for ``cycles`` rising edges.
 
-        ``rst_ni`` is released just after a rising edge with ``boot_en_i`` at
-        ``boot_en``; the call returns one cycle later, before the block's
-        internal reset has ended (two cycles after the pin).
+        The core reset takes effect at the second of those edges, so
+        ``cycles`` must be at least 3. ``rst_ni`` is released just after a
+        rising edge with ``boot_en_i`` at ``boot_en``; the call returns one
+        cycle later, before the block's internal reset has ended (two cycles
+        after the pin).
         """
+        assert cycles >= 3, f"rst_ni low for {cycles} edges, the core needs 3"
         dut = self.dut
         await FallingEdge(dut.clk_i)
         dut.rst_ni.value = 0
@@ -439,7 +442,7 @@ class SliceEnv:
         await RisingEdge(dut.clk_i)
 
     async def core_reset(self, cycles=3, boot_en=0):
-        """Core reset alone, asserted asynchronously at a mid-cycle point."""
+        """Core reset alone, ``rst_ni`` falling at a mid-cycle point."""
         await self.reset(boot_en=boot_en, cycles=cycles, tap=False)
 
     async def cycles(self, count):
