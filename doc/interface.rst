@@ -530,9 +530,10 @@ run, aborted or not, that left an irreparable macro. ``CTRL.REPAIR_EN`` is
 sampled when ``RUN`` is accepted. ``GROUP_MASK = 0`` finishes at once with
 ``DONE`` and ``PASS``. ``ELEM`` 6 to 15 reset to zero.
 
-``BUSY`` is set in the cycle after an accepted command and stays set until the
-command, its retests, chain shifts and fuse accesses have finished. It then
-clears, and ``DONE`` and ``IRQ_STATUS.DONE`` are set in the same cycle.
+``BUSY`` is set in the cycle after an accepted command, in the same cycle as
+the fields that the command clears, and stays set until the command, its
+retests, chain shifts and fuse accesses have finished. It then clears, and
+``DONE`` and ``IRQ_STATUS.DONE`` are set in the same cycle.
 
 6.4 Run
 -------
@@ -680,7 +681,8 @@ low.
 
 Unlike an accepted ``RUN``, the run of the boot sequence clears nothing, so
 ``ERROR`` keeps the first error of the whole sequence, that of its fuse load
-included.
+included. A sequence that ends with an error sets ``IRQ_STATUS.ERROR`` with
+``IRQ_STATUS.DONE``, as a command does.
 
 7 Repair delivery
 =================
