@@ -53,7 +53,7 @@ include dv/coverage/errlog.mk
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/bgw_lint.vlt
 SLANG_LINT     := slang -Irtl --error-limit=50
 
-.PHONY: all ci lint test regress elab mutants pnr clean
+.PHONY: all ci lint lint-sync test regress elab mutants pnr clean
 
 all: lint test elab
 
@@ -80,7 +80,7 @@ ci:
 # -----------------------------------------------------------------------------
 # Lint of each shipped file list
 # -----------------------------------------------------------------------------
-lint:
+lint: lint-sync
 	$(VERILATOR_LINT) -F $(RTL_F) --top-module bgw_top
 	$(VERILATOR_LINT) -F $(COLLAR_F) --top-module bgw_collar
 	$(VERILATOR_LINT) -F $(COLLAR_F) --top-module bgw_collar \
@@ -93,6 +93,29 @@ lint:
 	$(SLANG_LINT) -F $(RTL_F) --top bgw_analyze -G Rs=2 -G Cs=2
 	$(VERILATOR_LINT) -F $(LBIST_F) --top-module bgw_lbist_top
 	$(SLANG_LINT) -F $(LBIST_F) --top bgw_lbist_top
+
+# -----------------------------------------------------------------------------
+# Synchronizer wrappers of each shipped top
+# -----------------------------------------------------------------------------
+SYNC_CHECK_DIR = $(BUILD)/sync_check
+
+# Any failed selection in the script fails Yosys, and a log without the count
+# of first stages fails the recipe
+# $(call sync_check,top,file list)
+define sync_check
+	@mkdir -p $(SYNC_CHECK_DIR)
+	yosys -q -l $(SYNC_CHECK_DIR)/$(1).log -p "read_slang --keep-hierarchy -D SYNTHESIS -Irtl \
+	  -F $(2) --top $(1); script rtl/bgw_sync_check.ys"
+	@count=$$(sed -n 's/^\([0-9]*\) objects\.$$/\1/p' $(SYNC_CHECK_DIR)/$(1).log); \
+	  test -n "$$count" || { echo "sync check: $(1): no count in $(SYNC_CHECK_DIR)/$(1).log"; exit 1; }; \
+	  echo "sync check: $(1): $$count first stages checked"
+endef
+
+lint-sync:
+	$(call sync_check,bgw_top,$(RTL_F))
+	$(call sync_check,bgw_collar,$(COLLAR_F))
+	$(call sync_check,bgw_lbist_top,$(LBIST_F))
+	$(call sync_check,bgw_errlog_top,$(ERRLOG_F))
 
 # -----------------------------------------------------------------------------
 # Tests: one cocotb suite a line, each in its own build folder

@@ -35,7 +35,10 @@ register is held clear for one edge after ``por_n`` is released, so ``warm_n``
 rises at ``R + 2`` as section 3.2 of the specification gives. ``warm_enter``
 is high when the third register is set and its next value is clear. It is
 decoded from settled registers only, because it reaches the sticky counters
-and the APB hold through paths of nearly a whole cycle.
+and the APB hold through paths of nearly a whole cycle. ``make lint-sync``,
+which ``make lint`` runs, reads every shipped top and fails unless the first
+flop of each synchronizer wrapper drives only the second flop of the same
+wrapper.
 
 2 Links between units
 =====================
