@@ -111,10 +111,10 @@ report at a port in cycle 0 is sampled at edge 1.
 ``por_ni`` clears the whole logger. It is asserted asynchronously and released
 through a two-flop synchronizer at the second edge after ``por_ni`` rises
 (edge ``R``), where the sticky state and the time base leave reset. The warm
-reset's synchronizer is held asserted by the power-on reset and releases two
-edges later, so everything that the warm reset clears, the ports included,
-leaves the power-on reset at edge ``R + 2``, as after a warm reset with
-``W1`` = ``R + 2``. The first report taken after a power-on reset is one in
+reset is held asserted by the power-on reset and released two edges later,
+so everything that the warm reset clears, the ports included, leaves the
+power-on reset at edge ``R + 2``, as after a warm reset with ``W1`` =
+``R + 2``. The first report taken after a power-on reset is one in
 cycle ``R + 2``.
 
 ``rst_ni`` is the warm reset. It enters through a two-flop synchronizer

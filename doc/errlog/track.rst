@@ -126,8 +126,8 @@ A 48-bit counter holds the number of the coming edge within the leak period,
 starting at 1. The tick is taken at an edge when the counter equals
 ``leak_period_i`` and the period is not zero, and the counter then returns
 to 1. The counter is set to 1 by the warm reset and by ``leak_restart_i``.
-The warm reset's synchronizer is held by the power-on reset, so after a
-power-on reset the period starts at ``R + 2``, where it releases. The ``N``-th edge after a
+The warm reset is held by the power-on reset, so after a power-on reset the
+period starts at ``R + 2``, where the warm reset releases. The ``N``-th edge after a
 reset or a write is then the first tick. No tick is taken at the performing
 edge of a ``LEAK_PERIOD`` write, because the period restarts there. A period
 of zero holds the counter at 1.
