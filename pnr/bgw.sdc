@@ -17,6 +17,30 @@ if {$design eq ""} {
 }
 
 # -----------------------------------------------------------------------------
+# Margins and port electricals
+# -----------------------------------------------------------------------------
+# Core setup: source jitter (about 20) and skew between the trees of separately
+# built units (about 30), which no unit's own layout sees
+set core_setup_margin 50
+# Core hold: skew between separately built units, jitter cancels on one edge
+set core_hold_margin  20
+# TCK setup: jitter of the tester's clock through its pad, 1% of the period
+set tck_setup_margin  200
+set tck_hold_margin   20
+
+# Pin capacitances of the ASAP7 RVT INVBUF libraries, larger corner (fF):
+#   BUFx2_ASAP7_75t_R  A  0.507 at SS, 0.577 at FF  port buffer of every unit
+#   BUFx4f_ASAP7_75t_R A  0.949 at SS, 1.090 at FF  first repeater of a slice wire
+# Wire: 100 um at 0.173 fF/um, the platform's signal wire RC (setRC.tcl)
+# Clock ports: 20 ps, a point of the library's 5 to 320 ps slew tables and the
+# edge of the strong buffer that feeds each unit's clock root
+set port_cell         BUFx2_ASAP7_75t_R
+set clock_transition  20
+set wire_load         17.3
+set neighbour_load    [expr {0.577 + $wire_load}]
+set repeater_load     [expr {1.090 + $wire_load}]
+
+# -----------------------------------------------------------------------------
 # Clocks
 # -----------------------------------------------------------------------------
 set core_period 1667
@@ -38,6 +62,26 @@ create_clock -name tck_virtual  -period $tck_period
 set_clock_groups -asynchronous \
   -group [get_clocks {core_clk core_virtual} -quiet] \
   -group [get_clocks {tck tck_virtual} -quiet]
+
+set core_clocks [get_clocks -quiet {core_clk core_virtual}]
+set tck_clocks  [get_clocks -quiet {tck tck_virtual}]
+set_clock_uncertainty -setup $core_setup_margin $core_clocks
+set_clock_uncertainty -hold  $core_hold_margin  $core_clocks
+set_clock_uncertainty -setup $tck_setup_margin  $tck_clocks
+set_clock_uncertainty -hold  $tck_hold_margin   $tck_clocks
+set_input_transition $clock_transition [get_ports -quiet {clk_i tck_i}]
+
+# Drive and load, with the slice-wide outputs repeated to 136 collars
+# (test_req_o), to 17 repair chains and from every collar to collection
+set_driving_cell -lib_cell $port_cell -pin Y [all_inputs -no_clocks]
+set_load $neighbour_load [all_outputs]
+foreach {unit ports} {bgw_march  {req_o*}
+                      bgw_repair {rep_sdi_o rep_shift_o* rep_update_o*}
+                      bgw_collar {fail_o*}} {
+  if {$design eq $unit} {
+    set_load $repeater_load [get_ports $ports]
+  }
+}
 
 # -----------------------------------------------------------------------------
 # Budgets
