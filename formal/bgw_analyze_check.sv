@@ -429,6 +429,8 @@ module bgw_analyze_check
   `BGW_PROVED(Copy_A, !(loaded || (u_analyze.state_q == 2'd1)) ||
                            copy_matches)
   `BGW_PROVED(Release_A, (bank_release_o == (u_analyze.state_q == 2'd1)))
+  `BGW_PROVED(ResultValid_A, (result_valid_o == ((u_analyze.state_q == 2'd3) &&
+                                                 !u_analyze.finish_q)))
   `BGW_PROVED(Owed_A, (owed_q == (loaded ? 2'd1 : 2'd0)))
   `BGW_PROVED(Finish_A, !u_analyze.finish_q ||
                              ((u_analyze.state_q == 2'd3) &&
@@ -471,6 +473,8 @@ module bgw_analyze_check
   `BGW_ASSERT(Load_A, !loaded || load_matches, clk_i, rst_ni)
   `BGW_ASSERT(Copy_A, !(loaded || (u_analyze.state_q == 2'd1)) || copy_matches, clk_i, rst_ni)
   `BGW_ASSERT(Release_A, bank_release_o == (u_analyze.state_q == 2'd1), clk_i, rst_ni)
+  `BGW_ASSERT(ResultValid_A, result_valid_o == ((u_analyze.state_q == 2'd3) && !u_analyze.finish_q),
+              clk_i, rst_ni)
   `BGW_ASSERT(Owed_A, owed_q == (loaded ? 2'd1 : 2'd0), clk_i, rst_ni)
   `BGW_ASSERT(Finish_A, !u_analyze.finish_q || ((u_analyze.state_q == 2'd3) &&
       ((u_analyze.status_q != ResRepaired) || (u_analyze.root_uncov == '0))), clk_i, rst_ni)

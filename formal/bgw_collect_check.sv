@@ -809,7 +809,8 @@ module bgw_collect_check
     end
   end
 
-  // Registered copies of the bank selects and of the open bank's flags
+  // Registered copies of the bank selects, of the open bank's flags and of the
+  // port decodes
   logic copies_match;
 
   assign copies_match =
@@ -821,7 +822,9 @@ module bgw_collect_check
                                    u_collect.bank_frozen[1])) &&
       ({u_collect.lookup_parent_q, u_collect.lookup_valid_q, u_collect.lookup_row_q,
         u_collect.lookup_io_q} == {9{u_collect.lookup_idx_q}}) &&
-      (!u_collect.has_open || (u_collect.bank_dead_q == bank_dead[u_collect.open_idx_q]));
+      (!u_collect.has_open || (u_collect.bank_dead_q == bank_dead[u_collect.open_idx_q])) &&
+      (u_collect.idle_free_q == ((|u_collect.bank_free) && !u_collect.has_pending)) &&
+      (u_collect.bank_valid_q == (|u_collect.bank_frozen));
 
   assign sessions_match = copies_match && !(&u_collect.bank_open) &&
       !(&u_collect.bank_pending) && spares_in_range && fields_in_range &&

@@ -127,6 +127,7 @@ module bgw_analyze
   bgw_result_e                             status_q;
   bgw_result_e                             status_d;
   logic                                    release_q;
+  logic                                    result_valid_q;
   logic          [   CycleW-1:0]           cycles_q;
   bgw_bank_hdr_t                           hdr_q;
   logic          [       Nf-1:0][RowW-1:0] fault_row_q;
@@ -579,15 +580,17 @@ module bgw_analyze
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= StIdle;
-      finish_q  <= 1'b0;
-      status_q  <= ResNotRun;
-      release_q <= 1'b0;
-      cycles_q  <= '0;
+      state_q        <= StIdle;
+      finish_q       <= 1'b0;
+      status_q       <= ResNotRun;
+      release_q      <= 1'b0;
+      result_valid_q <= 1'b0;
+      cycles_q       <= '0;
     end else begin
-      state_q   <= state_d;
-      finish_q  <= finish_d;
-      release_q <= capture;
+      state_q        <= state_d;
+      finish_q       <= finish_d;
+      release_q      <= capture;
+      result_valid_q <= (state_d == StHold) & ~finish_d;
       if (state_q == StLoad) begin
         status_q <= status_d;
       end
@@ -600,7 +603,8 @@ module bgw_analyze
   end
 
   assign bank_release_o = release_q;
-  assign result_valid_o = (state_q == StHold) & ~finish_q;
+  // Registered from the next state to keep the state decode off the port path
+  assign result_valid_o = result_valid_q;
   assign result_o       = result_q;
 
   // ---------------------------------------------------------------------------
@@ -641,6 +645,8 @@ module bgw_analyze
               clk_i, rst_ni)
   `BGW_ASSERT(ResultCovers_A, !result_valid_o || result_o.status != ResRepaired || result_covers,
               clk_i, rst_ni)
+  `BGW_ASSERT(ResultValidDecode_A, result_valid_q == ((state_q == StHold) & ~finish_q), clk_i,
+              rst_ni)
   `BGW_ASSERT(ResultHeld_A, result_valid_o && !result_ready_i |=> result_valid_o, clk_i, rst_ni)
   `BGW_ASSERT(ResultStable_A, result_valid_o && !result_ready_i |=> $stable(result_o), clk_i,
               rst_ni)

@@ -454,13 +454,17 @@ module bgw_collect
   // cleared when it was taken from free, so its overflow flags start low.
   logic [NumBanks-1:0] open_d;
   logic [NumBanks-1:0] frozen_d;
+  logic [NumBanks-1:0] free_d;
+  logic [NumBanks-1:0] waiting_d;
   logic                pending_d;
   logic                present_idx_d;
 
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
-      open_d[b]   = state_d[b] == BankOpen;
-      frozen_d[b] = state_d[b] == BankFrozen;
+      open_d[b]    = state_d[b] == BankOpen;
+      frozen_d[b]  = state_d[b] == BankFrozen;
+      free_d[b]    = state_d[b] == BankFree;
+      waiting_d[b] = state_d[b] == BankPending;
     end
   end
 
@@ -591,24 +595,32 @@ module bgw_collect
   // ---------------------------------------------------------------------------
   logic eos_q;
   logic eos_abort_q;
+  logic idle_free_q;
+  logic bank_valid_q;
 
+  // The offer and the bank valid are decodes of the bank state, registered
+  // from its next value to keep the decode off the port paths. The offer is
+  // for the repair unit to register its write on. Only that write ends it,
+  // which keeps it good when the write arrives a cycle later, also with a
+  // marker in flight.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      eos_q       <= 1'b0;
-      eos_abort_q <= 1'b0;
+      eos_q        <= 1'b0;
+      eos_abort_q  <= 1'b0;
+      idle_free_q  <= 1'b1;
+      bank_valid_q <= 1'b0;
     end else begin
-      eos_q       <= b_eos_q;
-      eos_abort_q <= b_abort_q;
+      eos_q        <= b_eos_q;
+      eos_abort_q  <= b_abort_q;
+      idle_free_q  <= (|free_d) && !(|waiting_d);
+      bank_valid_q <= |frozen_d;
     end
   end
 
   assign eos_o        = eos_q;
   assign eos_abort_o  = eos_abort_q;
-  // The offer is decoded from the bank state alone, for the repair unit to
-  // register its write on. Only that write ends it, which keeps it good when
-  // the write arrives a cycle later, also with a marker in flight.
-  assign idle_free_o  = (|bank_free) && !has_pending;
-  assign bank_valid_o = |bank_frozen;
+  assign idle_free_o  = idle_free_q;
+  assign bank_valid_o = bank_valid_q;
   assign bank_hdr_o   = hdr_q[present_idx];
 
   always_comb begin
@@ -726,6 +738,8 @@ module bgw_collect
 `endif
 
   `BGW_ASSERT(OneOpenBank, $onehot0(bank_open), clk_i, rst_ni)
+  `BGW_ASSERT(IdleFreeDecode, idle_free_q == ((|bank_free) && !has_pending), clk_i, rst_ni)
+  `BGW_ASSERT(BankValidDecode, bank_valid_q == (|bank_frozen), clk_i, rst_ni)
   `BGW_ASSERT(OnePendingBank, $onehot0(bank_pending), clk_i, rst_ni)
   `BGW_ASSERT(OpenBank, {has_open_q, open_idx_q} == {|bank_open, bank_open[1]}, clk_i, rst_ni)
   `BGW_ASSERT(OpenBankCopy, open_read_q == {ReadCopies{open_idx_q}}, clk_i, rst_ni)
