@@ -26,6 +26,9 @@ pnr_top_collar_tag   := bgw_collar
 pnr_params_collar_data := Depth=3 ReadLat=1 ReadLatMax=2
 pnr_params_collar_tag  := Group=16 Words=2048 Bits=72 Depth=3 ReadLat=2 ReadLatMax=2
 
+# Units whose figures time each corner against its own tree
+PNR_CORNER_UNITS := march tap regs repair collar_data collar_tag collect analyze
+
 pnr_list = $(or $(pnr_list_$(1)),$(if $(filter bgw_collar,$(pnr_top_$(1))),rtl/bgw_collar.f,rtl/bgw.f))
 pnr_sdc  = $(or $(pnr_sdc_$(1)),pnr/bgw.sdc)
 
@@ -82,6 +85,7 @@ define pnr_flow
 	  BGW_NETLIST=$(PNR_DIR)/$(1)/synth.v \
 	  OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(PNR_CORES) \
 	  POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_align.tcl \
+	  $(if $(filter $(1),$(PNR_CORNER_UNITS)),POST_FINAL_REPORT_TCL=$(CURDIR)/tools/pnr_final.tcl) \
 	  > $(PNR_DIR)/$(1)/flow.log 2>&1; rc=$$?; \
 	echo $$(( $$(date +%s) - start )) > $(PNR_DIR)/$(1)/runtime_s; \
 	tail -5 $(PNR_DIR)/$(1)/flow.log; exit $$rc
