@@ -12,7 +12,8 @@ set core_setup_margin 50
 # Core hold: skew between separately built units, jitter cancels on one edge
 set core_hold_margin  20
 
-# Pin capacitances of the ASAP7 RVT INVBUF libraries, larger corner (fF):
+# Pin capacitances (fF) of asap7sc7p5t_INVBUF_RVT_SS_nldm_220122 and its FF twin,
+# the larger corner taken:
 #   BUFx2_ASAP7_75t_R  A  0.507 at SS, 0.577 at FF  port buffer of every unit
 #   BUFx4f_ASAP7_75t_R A  0.949 at SS, 1.090 at FF  first repeater of a slice wire
 # Wire: 100 um at 0.173 fF/um, the platform's signal wire RC (setRC.tcl)
