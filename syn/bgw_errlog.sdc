@@ -4,11 +4,45 @@
 # =============================================================================
 
 # -----------------------------------------------------------------------------
+# Margins, port drive and port load
+# -----------------------------------------------------------------------------
+# Clock uncertainty. The setup margin of the core clock holds the source's
+# jitter (about 20 ps) and the skew between the trees of separately built
+# units (about 30 ps), which no unit's own layout sees.
+set core_setup_margin   50
+# Hold keeps that skew alone, as jitter does not act within one edge
+set core_hold_margin    20
+
+# Every input but the clock enters through the port buffer BUFx2_ASAP7_75t_R.
+# An output sees 100 um of signal wire at 0.173 fF/um (set_wire_rc -signal in
+# the platform's setRC.tcl) and then a neighbour's port buffer or, on a wire
+# repeated across the slice, a BUFx4f_ASAP7_75t_R repeater. Pin A loads are
+# from asap7sc7p5t_INVBUF_RVT_FF_nldm_220122.lib.gz, the larger of the two
+# corners (SS: 0.507 fF and 0.949 fF), and are used at both corners.
+set port_buffer         BUFx2_ASAP7_75t_R
+set buffer_pin_load     0.577
+set repeater_pin_load   1.090
+set wire_load           [expr {100 * 0.173}]
+set neighbour_load      [expr {$buffer_pin_load + $wire_load}]
+set repeated_load       [expr {$repeater_pin_load + $wire_load}]
+
+# The clock reaches the port with a 20 ps edge, a point of the libraries'
+# transition index (5 to 320 ps), from which the router's tree starts
+set clock_transition    20
+
+# -----------------------------------------------------------------------------
 # Clock
 # -----------------------------------------------------------------------------
 set core_period 1667
 
 create_clock -name core_clk -period $core_period [get_ports clk_i]
+
+# Margins and clock edge
+set_clock_uncertainty -setup $core_setup_margin [get_clocks core_clk]
+set_clock_uncertainty -hold  $core_hold_margin  [get_clocks core_clk]
+
+set_input_transition $clock_transition [get_ports clk_i]
+set_driving_cell -lib_cell $port_buffer -pin Y [all_inputs -no_clocks]
 
 # -----------------------------------------------------------------------------
 # Resets
@@ -35,6 +69,7 @@ set_input_delay  -clock core_clk -max 500 $apb_inputs
 set_input_delay  -clock core_clk -min 50  $apb_inputs
 set_output_delay -clock core_clk -max 500 $apb_outputs
 set_output_delay -clock core_clk -min 50  $apb_outputs
+set_load $neighbour_load $apb_outputs
 
 # -----------------------------------------------------------------------------
 # Slice ports
@@ -61,3 +96,4 @@ set slice_outputs [get_ports {retire_req_o retire_set_o* retire_way_o* retire_ta
 
 set_output_delay -clock core_clk -max 500 $slice_outputs
 set_output_delay -clock core_clk -min 50  $slice_outputs
+set_load $repeated_load $slice_outputs

@@ -4,6 +4,39 @@
 # =============================================================================
 
 # -----------------------------------------------------------------------------
+# Margins, port drive and port load
+# -----------------------------------------------------------------------------
+# Clock uncertainty. The setup margin of the core clock holds the source's
+# jitter (about 20 ps) and the skew between the trees of separately built
+# units (about 30 ps), which no unit's own layout sees.
+set core_setup_margin   50
+# Hold keeps that skew alone, as jitter does not act within one edge
+set core_hold_margin    20
+# Jitter of the tester's clock through its pad, 1% of the period
+set tck_setup_margin    200
+set test_setup_margin   100
+# Skew between units, as on the core clock
+set tck_hold_margin     20
+set test_hold_margin    20
+
+# Every input but the clocks enters through the port buffer BUFx2_ASAP7_75t_R.
+# An output sees 100 um of signal wire at 0.173 fF/um (set_wire_rc -signal in
+# the platform's setRC.tcl) and then a neighbour's port buffer or, on a wire
+# repeated across the slice, a BUFx4f_ASAP7_75t_R repeater. Pin A loads are
+# from asap7sc7p5t_INVBUF_RVT_FF_nldm_220122.lib.gz, the larger of the two
+# corners (SS: 0.507 fF and 0.949 fF), and are used at both corners.
+set port_buffer         BUFx2_ASAP7_75t_R
+set buffer_pin_load     0.577
+set repeater_pin_load   1.090
+set wire_load           [expr {100 * 0.173}]
+set neighbour_load      [expr {$buffer_pin_load + $wire_load}]
+set repeated_load       [expr {$repeater_pin_load + $wire_load}]
+
+# The clocks reach the port with a 20 ps edge, a point of the libraries'
+# transition index (5 to 320 ps), from which the router's tree starts
+set clock_transition    20
+
+# -----------------------------------------------------------------------------
 # Clocks
 # -----------------------------------------------------------------------------
 set core_period 1667
@@ -33,6 +66,20 @@ set_clock_groups -asynchronous \
   -group {test_clk scan_test} \
   -group {tck}
 
+# Margins and clock edges
+set core_clocks [get_clocks {core_clk scan_core}]
+set test_clocks [get_clocks {test_clk scan_test}]
+
+set_clock_uncertainty -setup $core_setup_margin $core_clocks
+set_clock_uncertainty -hold  $core_hold_margin  $core_clocks
+set_clock_uncertainty -setup $test_setup_margin $test_clocks
+set_clock_uncertainty -hold  $test_hold_margin  $test_clocks
+set_clock_uncertainty -setup $tck_setup_margin  [get_clocks tck]
+set_clock_uncertainty -hold  $tck_hold_margin   [get_clocks tck]
+
+set_input_transition $clock_transition [get_ports {clk_i tck_i test_clk_i}]
+set_driving_cell -lib_cell $port_buffer -pin Y [all_inputs -no_clocks]
+
 # The reset pins carry delays like every other port, but their paths are
 # false, because each reset asserts asynchronously and is released through a
 # reset synchronizer.
@@ -55,6 +102,11 @@ set_input_delay  -clock core_clk -min 50  $core_inputs
 set_output_delay -clock core_clk -max 500 $core_outputs
 set_output_delay -clock core_clk -min 50  $core_outputs
 
+# test_mode_o spreads across the slice, the rest reach a neighbour
+set_load $neighbour_load [get_ports {prdata_o* pready_o pslverr_o irq_o lbist_done_o lbist_pass_o
+                                     quiesce_req_o}]
+set_load $repeated_load  [get_ports test_mode_o]
+
 # -----------------------------------------------------------------------------
 # Slice chains
 # -----------------------------------------------------------------------------
@@ -69,6 +121,9 @@ foreach scan_clock {scan_core scan_test} {
   set_output_delay -clock $scan_clock -max 500 -add_delay $chain_outputs
   set_output_delay -clock $scan_clock -min 50  -add_delay $chain_outputs
 }
+
+set_load $repeated_load [get_ports scan_clk_o]
+set_load $repeated_load $chain_outputs
 
 # -----------------------------------------------------------------------------
 # Tester pins, 100 MHz
@@ -85,6 +140,9 @@ set_input_delay  -clock test_clk -min 6000 $tester_inputs
 set_output_delay -clock test_clk -max 2000 $tester_outputs
 set_output_delay -clock test_clk -min 1500 $tester_outputs
 
+# The tester and TAP outputs run to the pad ring on repeated wires
+set_load $repeated_load $tester_outputs
+
 # -----------------------------------------------------------------------------
 # Test access port, TDO launched on the falling edge
 # -----------------------------------------------------------------------------
@@ -92,6 +150,8 @@ set_input_delay  -clock tck -max 6000 [get_ports {tms_i tdi_i}]
 set_input_delay  -clock tck -min 500  [get_ports {tms_i tdi_i}]
 set_output_delay -clock tck -max 6000 [get_ports {tdo_o tdo_en_o}]
 set_output_delay -clock tck -min 500  [get_ports {tdo_o tdo_en_o}]
+
+set_load $repeated_load [get_ports {tdo_o tdo_en_o}]
 
 # -----------------------------------------------------------------------------
 # Scan clock output
