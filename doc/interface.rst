@@ -39,8 +39,11 @@ collars, and merges the seventeen fail reports of each slot with a bitwise OR
 into ``fail_i[slot]``. A collar outside the group under test drives an all-zero
 report, so the OR never mixes two macros. Every collar of a slice is built with
 the same ``Depth`` and ``ReadLatMax`` parameters. The collars take the core
-reset through a two-flop reset synchronizer of the slice, because ``bgw_top``
-does not export its own synchronized reset.
+reset through a reset synchronizer of the slice, because ``bgw_top`` does not
+export its own synchronized reset. That synchronizer must assert and release
+at rising edges of ``clk_i`` as the core's does (section 3.2), for example a
+``bgw_rst_sync_edge``. One that asserts asynchronously would move
+``func_hold_o`` and the macro ports between edges.
 
 2 Ports of bgw_top
 ==================
@@ -52,7 +55,7 @@ edge of its clock, and every output changes only after that edge.
 Port                   Dir   Width  Description
 =====================  ====  =====  ===========================================
 ``clk_i``              in    1      Core clock, 600 MHz
-``rst_ni``             in    1      Core reset, active low, asynchronous assert
+``rst_ni``             in    1      Core reset, active low, taken at clock edges
 ``psel_i``             in    1      APB select
 ``penable_i``          in    1      APB enable
 ``pwrite_i``           in    1      APB write
@@ -108,18 +111,45 @@ access was performed. ``prdata_o`` is zero for a write, for an access with
 -----------
 
 All logic runs on ``clk_i`` except the TAP controller and its registers, which
-run on ``tck_i``. Each reset is asserted asynchronously and released two
-cycles of its own clock after the pin rises. The two clocks are unrelated.
+run on ``tck_i``. The TAP reset is asserted asynchronously and the core reset
+at a rising edge of ``clk_i`` (section 3.2). Each is released at the second
+rising edge of its own clock after the pin rises, or the third when the rise
+meets the setup time of the first. The two clocks are unrelated.
 
 3.2 Core reset alone
 --------------------
 
-A core reset ends any session and command at once and returns every core
-register to its reset value. The repair image loses its valid flag, and every
-group's repair chain is marked out of step. The macros keep their active
-repair state, because the update strobe is never pulsed by a reset. While the
-core is in reset ``pready_o`` is low, so no APB transfer completes, and no
-fuse or chain request is issued.
+The core reset is taken at rising edges of ``clk_i`` only, both when it
+asserts and when it ends, so that no output of ``bgw_top`` or of a collar
+changes between two edges of ``clk_i``. It takes effect at edge ``r``, the
+second rising edge of ``clk_i`` after ``rst_ni`` falls, or the third when the
+fall meets the setup time of the first. ``clk_i`` must run, and ``rst_ni``
+must stay low for at least three rising edges of ``clk_i`` after it falls. A
+shorter low pulse may reset the core for fewer cycles or not at all.
+
+Up to edge ``r`` the core goes on as without a reset, and edge ``r`` is a
+normal edge of the core. Every core register is cleared just after it, so a
+register that edge ``r`` sets returns to its reset value before the next
+edge, and no later edge samples it set. An update strobe whose cycle ends at
+edge ``r`` or earlier is therefore given whole, and the macros of its group
+take the new image. A strobe that edge ``r`` would raise is cleared at once,
+and the macros keep the old image. Either way every macro of a group holds the
+same image. The other outputs (``test_req_o``, the chain outputs and the fuse
+requests with their addresses and data) likewise keep their values up to edge
+``r`` and take their reset values just after it, so a fuse request still open
+at edge ``r`` is dropped before its acknowledge. The collars release the functional port
+just after edge ``r`` of the slice's synchronizer, which can differ from the
+core's by one edge when the fall meets the setup time.
+
+The reset ends any session and command and returns every core register to
+its reset value. The repair image loses its valid flag, and every group's
+repair chain is marked out of step. The macros keep their active repair
+state, because the update strobe is never pulsed by a reset. From the cycle
+after edge ``r`` until the reset ends ``pready_o`` is low, so no APB transfer
+completes, and no fuse or chain request is issued. A transfer can still
+complete up to edge ``r``, so an APB master that is reset by the same pin may
+drop a completion, and what that transfer wrote returns to its reset value
+with the reset.
 
 A TAP register access that is pending during a core reset waits for the reset
 to end and then completes with the error status, 64 core cycles after the
@@ -281,7 +311,7 @@ Complement      ``i / 2`` for even ``i``, ``(N - 1) - i / 2`` for odd ``i``
 
 Order code 3 is reserved and behaves as column fast. With ``BG_MASK = 0`` a
 session has no operation, and its only request is its marker (``active = 1``,
-``valid = 0``, ``eos = 1``), so ``CYCLES = L``.
+``valid = 0``, ``eos = 1``).
 
 When the engine is idle, a session's first operation is on ``test_req_o`` in
 the cycle after the scheduler starts it. A session started while another runs
@@ -298,6 +328,8 @@ The number of operations of a session is
 register holds the last session's length, counted from the cycle in which its
 first operation is on ``test_req_o`` up to and including the cycle in which its
 marker is on ``fail_i``.
+A session without operations is counted from the cycle after its marker is on
+``test_req_o``, so it gives ``CYCLES = L`` whatever ran before it.
 
 .. math::
 
@@ -340,10 +372,13 @@ Each slot stores the faults of its macro's session in eight parent entries and
   include every stored parent fault and child, also on committed lines. A row
   or I/O is committed only by a report that adds a new fault on it, and a
   report whose row is committed by the count rule has no I/O judged.
-- A commit frees every child on the committed line.
-- New faults are placed one at a time by ascending I/O. A fault on a parent's
-  row becomes that parent's row child, else one on a parent's I/O becomes an
-  I/O child, else it becomes a parent.
+- A commit frees every child on the committed line. A committed line with no
+  parent on it takes a new line-only parent entry, which holds no fault and
+  counts in no line count.
+- A report whose row is committed stores none of its faults. Otherwise its
+  new faults off the committed I/Os are placed one at a time by ascending I/O.
+  A fault on a parent's row becomes that parent's row child, else one on a
+  parent's I/O becomes an I/O child, else it becomes a parent.
 - The steps of a report are taken in the order row commit, I/O commits by
   ascending I/O, then placements, and within a commit the number of committed
   lines is checked before an entry is taken. The first step that commits more
@@ -517,7 +552,8 @@ still free, and a retest that finds new faults is analyzed and repaired again.
 A merge that ends with an error queues no retest, and the run goes on. With
 ``REPAIR_EN`` clear, outcomes are recorded and nothing is applied.
 ``SUMMARY.RETESTS`` counts the retest sessions started. ``STATUS.GROUP`` takes
-a session's group at its first operation.
+a session's group at its first operation, so a session without operations
+(``BG_MASK = 0``) leaves it unchanged.
 
 The outcome codes kept per macro are listed below.
 
@@ -561,26 +597,36 @@ Code  Name              Cause
 6.6 Abort
 ---------
 
-``ABORT`` stops the engine at once. The engine sends the marker with the abort
-flag, every collection unit discards the bank it closes, and ``BUSY`` stays set
-until the eight markers have returned and any chain shift or fuse access in
-progress has finished. The macros of the aborted group get the outcome
-``ABORTED``. A session whose own marker was on ``test_req_o`` before the abort
-marker is complete, even when its marker returns after the abort. It is
-analyzed and its outcomes are recorded. With ``CTRL.REPAIR_EN`` set, its new
-spares are applied when its eight markers were on ``fail_i`` in cycle
-``a - 3`` or earlier, where ``a`` is the cycle in which the ``ABORT`` write is
-performed, whatever else the block is doing. Every other session of the run
-gets no spares, so its macros show their outcome with no new slot enabled.
-Only analyzed sessions count in ``SUMMARY``. A session closed by an abort
-marker has its bank discarded and sets none of ``FAULT``, ``REPAIRED`` and
-``IRREPARABLE``.
+``ABORT`` stops the running session at once unless it is a retest. The engine
+sends the marker with the abort flag, every collection unit discards the bank
+it closes, and ``BUSY`` stays set until the eight markers have returned and any
+chain shift or fuse access in progress has finished. The macros of the aborted
+group get the outcome ``ABORTED``. A session whose own marker was on
+``test_req_o`` before the abort marker is complete, even when its marker
+returns after the abort. It is analyzed and its outcomes are recorded. With
+``CTRL.REPAIR_EN`` set, its new spares are applied when its eight markers were
+on ``fail_i`` in cycle ``a - 3`` or earlier, where ``a`` is the cycle in which
+the ``ABORT`` write is performed, whatever else the block is doing. Every other
+session of the run gets no spares, so its macros show their outcome with no new
+slot enabled. Only analyzed sessions count in ``SUMMARY``. A session closed by
+an abort marker has its bank discarded and sets none of ``FAULT``,
+``REPAIRED`` and ``IRREPARABLE``.
 
-A session that was prepared but had not reached the engine is started after
-the abort marker has returned and is aborted in the cycle it starts. It issues
-no operation, and its only request is an abort marker for its group, which
-closes its collection bank, so its group also gets ``ABORTED``. Because it has
-no first operation, ``STATUS.GROUP`` and ``CYCLES`` keep their values.
+An ``ABORT`` never stops a retest. A retest that is running when the ``ABORT``
+is performed runs to its last operation and sends its own marker. It is
+analyzed and its outcomes are recorded, but its markers are on ``fail_i``
+after cycle ``a - 3``, so it gets no new spares and queues no further retest.
+
+A session that was prepared but had not reached the engine is started once the
+engine is free and every abort marker sent so far has returned. A retest then
+runs in full, and it counts once in ``SUMMARY.RETESTS`` even when the abort
+took it off the engine before its first operation. Any other such session is
+aborted in the cycle it starts. It issues no operation, and its only request
+is an abort marker for its group, which closes its collection bank, so its
+group also gets ``ABORTED``. Because it has no first operation,
+``STATUS.GROUP`` and ``CYCLES`` keep their values. When such a session waits
+in the engine behind a running retest, its abort marker is on ``test_req_o``
+in the cycle after the retest's last operation.
 
 Every soft repair is retested, also in an aborted run. A group whose new spares
 were applied as above, and a group whose retest was queued before the abort
@@ -588,16 +634,19 @@ but not yet prepared, is retested once every abort marker has returned and
 before ``BUSY`` clears, in ascending group order. Such a retest is a session
 like any other. It updates ``STATUS.GROUP``, ``CYCLES`` and
 ``SUMMARY.RETESTS``, and its outcomes are recorded, but it gets no new spares
-and queues no further retest. An ``ABORT`` taken while these retests are
-prepared or run aborts the one in progress, whose macros get ``ABORTED``, and
-drops the retests queued so far. An ``ABORT`` taken earlier in the abort has no
-effect. A retest that was already prepared or running when the first
-``ABORT`` was taken is aborted like any other session.
+and queues no further retest.
 
-``STATUS.ABORTED`` is set, and ``PASS`` stays clear. An abort during
-``FUSE_LOAD`` or ``FUSE_PROGRAM`` takes effect when that command has run to its
-end. An abort during the boot sequence ends it with ``bisr_done_o`` set,
-``bisr_pass_o`` clear, and ``BOOT_DONE`` and ``ABORTED`` set.
+Once an ``ABORT`` has been performed, every further ``ABORT`` until ``BUSY``
+clears has no effect. This holds while the abort marker is on its way, after
+it has returned and before the retests start, and while the retests are
+prepared or run.
+
+``STATUS.ABORTED`` is set, and ``PASS`` stays clear, also when no abort
+marker was needed because the ``ABORT`` came while a retest ran and nothing
+else was prepared. An abort during ``FUSE_LOAD`` or ``FUSE_PROGRAM`` takes
+effect when that command has run to its end. An abort during the boot sequence
+ends it with ``bisr_done_o`` set, ``bisr_pass_o`` clear, and ``BOOT_DONE`` and
+``ABORTED`` set.
 
 6.7 Repair window
 -----------------
@@ -629,6 +678,10 @@ It then sets ``bisr_done_o``, sets ``bisr_pass_o`` to ``STATUS.PASS``, and sets
 ``bisr_pass_o`` hold until the next core reset. Without ``boot_en_i`` both stay
 low.
 
+Unlike an accepted ``RUN``, the run of the boot sequence clears nothing, so
+``ERROR`` keeps the first error of the whole sequence, that of its fuse load
+included.
+
 7 Repair delivery
 =================
 
@@ -657,9 +710,20 @@ A chain update shifts the group's 608 bits twice, slot 0 bit 0 first and slot
 7 bit 75 last. The bits returned during the second pass must equal those
 shifted in during the first, or the update ends with error ``CHAIN`` and no
 update strobe. Otherwise ``rep_update_o[g]`` pulses once after the second pass.
-A ``CHAIN`` error ends the command at once, and every chain not yet updated
+A ``CHAIN`` error in a merge ends no command and queues no retest, and the
+group's chain stays out of step (section 6.4). In a fuse load a ``CHAIN``
+error ends the command at once, and every chain not yet updated
 stays out of step, so the next preparation of its group shifts it again. A
 preparation whose chain update fails starts no session.
+
+Such a preparation writes no free spares into collection, so no bank is opened
+and nothing of its group is analyzed or merged. The macros of the group keep
+their outcome codes, and the group's chain stays out of step. The run goes on
+with the next group of the mask or the next queued retest as if the group had
+not been in the mask, and a session already running is analyzed and merged as
+usual. The run then ends normally with the error, and ``STATUS.PASS`` (and
+``bisr_pass_o`` after a boot) stays clear because a group of the run was not
+tested.
 
 7.3 Fuse array interface
 ------------------------
@@ -714,11 +778,12 @@ The first entry appended is the one after the last non-empty entry. An entry is
 written in two steps. First every bit of the entry except its kind bits is
 programmed, one request per fuse word that the entry touches, and read back.
 Then the kind bits are programmed in one final request and read back. The slot's
-fused flag is set only when every bit of the entry reads as written. On a
-mismatch, every bit of the entry is programmed, making it kind 3 and bad, and
-the slot is retried once in the next entry. A second mismatch or a full store
-stops programming with the error ``FUSE_VERIFY`` or ``FUSE_FULL`` and leaves the
-remaining slots unfused.
+fused flag is set only when every bit of the entry reads as written. A
+mismatch in either step programs every bit of the entry at once, making it
+kind 3 and bad, so an entry whose body mismatched gets no kind step of its
+own. The slot is then retried once in the next entry. A second mismatch or a
+full store stops programming with the error ``FUSE_VERIFY`` or ``FUSE_FULL``
+and leaves the remaining slots unfused.
 
 The body is programmed with one request per fuse word the entry touches, in
 ascending word order, and every programmed word is read back before the next
