@@ -3,6 +3,8 @@
 # Gate-level runs of the logic test subsystem
 # =============================================================================
 
+# The routed netlist of make pnr-lbist runs the same way, with its path and a
+# build folder of its own given on the command line
 GATE_LBIST_NETLIST ?= $(BUILD)/synth/bgw_lbist_top.v
 GATE_LBIST_MODULE  ?= test_lbist_run
 GATE_LBIST_TESTS   ?= \.(good_slice_seeds|edge_schedule_handshake)$$
@@ -22,7 +24,7 @@ GATE_LBIST_SOURCES  = +define+BGW_GATE_NETLIST \
 define gate_lbist_netlist
 	@test -f $(GATE_LBIST_NETLIST) || (echo "no $(GATE_LBIST_NETLIST), run make synth-lbist"; exit 1)
 	@mkdir -p $(1)
-	@sed 's/^module bgw_lbist_top(/module bgw_lbist_top_netlist(/' $(GATE_LBIST_NETLIST) \
+	@sed 's/^module bgw_lbist_top *(/module bgw_lbist_top_netlist(/' $(GATE_LBIST_NETLIST) \
 	  > $(call GATE_LBIST_RENAMED,$(1))
 	@grep -q '^module bgw_lbist_top_netlist(' $(call GATE_LBIST_RENAMED,$(1)) \
 	  || (echo "netlist top not renamed"; exit 1)
