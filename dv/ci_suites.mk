@@ -28,6 +28,7 @@ CI_UNIT_SUITES := \
 # Memory BISR
 # March engine, back-to-back sessions, DR-6 ci_path_d1        test_back_to_back_data_tag
 # Reset, first access after it              ci_path_d1        test_first_access_after_reset
+# Core reset at clk_i edges                 ci_core_reset     reset_in_load_strobe
 # APB slave and PSLVERR                     ci_path_d1        test_pslverr_cases
 # Collars at depth 3, SR-4, abort           ci_review_d3      abort_before_last_op
 # SR-5                                      ci_review_d3      reset_between_body_and_kind
@@ -40,6 +41,7 @@ CI_UNIT_SUITES := \
 # DR-9                                      ci_tap            test_dr9_window_reads
 # SR-2                                      ci_tap_reset      test_done_rule_and_pending_reset
 # SR-3                                      ci_tap_reset      test_tap_reset_alone
+# TAP status word, one value of the core    tap_status_tb     test_status_word_at_run_end
 # DR-1, DR-2, DR-5, analysis                analyze (unit)    search_cap_maps, bank_switch, abort_marker
 # DR-7, boot sequence                      regs_unit (unit)  test_boot
 # Soft repair with retest                   regs_unit (unit)  test_run_retest
@@ -53,6 +55,7 @@ CI_UNIT_SUITES := \
 # Errors and PSLVERR                        ci_lbist_ctl      start_outside_lbist_mode
 # Interrupt                                 ci_lbist_ctl      irq_event_and_clear
 # APB and TAP in the same cycle             ci_lbist_ctl      apb_tap_same_register
+# TAP status word and MODE                  lbist_tap_status  status_word_at_run_end_and_mode_change
 # Abort                                     ci_lbist_reset    abort_at_acknowledge
 # Clock controller, core reset, LR-2        ci_lbist_reset    core_reset_each_phase
 # Slice reset                               ci_lbist_reset    slice_reset_each_phase
@@ -72,7 +75,8 @@ CI_UNIT_SUITES := \
 #   repair_fuse_tb repair_tb repair_err_tb repair_load_tb repair_boot_tb
 #   slice_boot slice_d3 slice_d1 tap_tb tap_reset_tb func_d3 func_d1
 #   func_d3_repair func_d1_repair abort_d1 abort_d3 collect_top corner_d1
-#   corner_d3 review_d3 and every lbist_* suite on tb_lbist but those of
+#   corner_d3 review_d3 core_reset_d1 core_reset_d3 and every lbist_* suite on
+#   tb_lbist but those of
 #   CI_WHOLE_SUITES
 
 ci_empty  :=
@@ -111,6 +115,8 @@ $(eval $(call ci_suite,ci_path_d1,tb_slice,test_top_path,$(SLICE) -GDepth=1,\
 $(eval $(call ci_suite,ci_review_d3,tb_slice,test_top_review,$(SLICE) -GDepth=3,\
   abort_before_last_op reset_between_body_and_kind))
 $(eval $(call ci_suite,ci_collect_d3,tb_slice,test_top_collect,$(SLICE) -GDepth=3,empty_sessions))
+$(eval $(call ci_suite,ci_core_reset,tb_slice,test_top_core_reset,$(SLICE_TB) -GDepth=1 $(TRAFFIC),\
+  reset_in_load_strobe))
 
 # Logic test subsystem on its harness
 $(eval $(call ci_lbist_suite,ci_lbist_run,tb_lbist,test_lbist_run,$(LBIST_RUN),\
@@ -129,6 +135,9 @@ $(eval $(call ci_lbist_suite,ci_lbist_tester,tb_lbist,test_lbist_tester,$(TESTER
 # offsets against the edge monitor, the tester-mode entry after an exit and the
 # cases the specification had left open, a few seconds each
 CI_WHOLE_SUITES := lbist_core_reset_run lbist_core_reset_tester lbist_mode_entry lbist_gaps
+
+# The TAP status word on both tops with the synchronizer model, one test each
+CI_WHOLE_SUITES += tap_status_tb lbist_tap_status
 
 # Suites of make test, the longest first, so that the parallel run ends sooner
 CI_TEST_TARGETS := $(addprefix test-,$(CI_SUITES) $(CI_UNIT_SUITES) $(CI_WHOLE_SUITES))

@@ -19,8 +19,8 @@ START_PART_bgw_tap_core           := bgw_tap_core
 
 # The longest suites come first, so the parallel run ends sooner
 SLICE_TB := $(CURDIR)/dv/tb/bgw_sram_model.sv $(CURDIR)/dv/tb/bgw_fuse_model.sv \
-            $(CURDIR)/dv/tb/bgw_func_traffic.sv $(CURDIR)/dv/tb/tb_slice.sv \
-            $(RTL_DIR)/bgw_collar.sv
+            $(CURDIR)/dv/tb/bgw_func_traffic.sv $(CURDIR)/dv/tb/bgw_edge_monitor.sv \
+            $(CURDIR)/dv/tb/tb_slice.sv $(RTL_DIR)/bgw_collar.sv
 
 # Functional traffic on every macro, with a scoreboard per macro. The other
 # slice suites run without it by default, because it lengthened corner_d1 and
@@ -45,6 +45,24 @@ $(eval $(call suite,slice_d1,tb_slice,test_top_path,$(SLICE) -GDepth=1,^(?!.*boo
 $(eval $(call suite,tap_tb,tb_slice,test_top_tap,$(SLICE) -GDepth=1 +tap_part=main))
 $(eval $(call suite,tap_reset_tb,tb_slice,test_top_tap,$(SLICE) -GDepth=1 +tap_part=reset))
 
+# The TAP status word on the slice with the synchronizer model, whose flops
+# resolve a changing bit one cycle late at random. Only the TAP's crossings
+# draw, the others keep the exact timing that their assertions check.
+SYNC_MODEL      := $(CURDIR)/dv/tb/bgw_sync_metastable.sv
+SYNC_MODEL_ARGS := +sync_seed=$(SEED) +sync_scope=u_tap
+sync_model_list  = $(patsubst %/bgw_sync.sv,$(SYNC_MODEL),$(1))
+
+# $(call sync_suite,name,toplevel,test modules,sources and parameters,test filter)
+define sync_suite
+SUITES += $(1)
+.PHONY: test-$(1)
+test-$(1):
+	$$(call sim_cocotb,$(BUILD)/$(1),$(2),$(3),$(call sync_model_list,$(RTL_FILES)) $(4),$(SEED),$(5))
+	@$(PYTHON) dv/check_results.py $(BUILD)/$(1)/results.xml
+endef
+
+$(eval $(call sync_suite,tap_status_tb,tb_slice,test_top_tap,$(SLICE) -GDepth=1 +tap_part=status $(SYNC_MODEL_ARGS)))
+
 # Sessions under functional traffic at collar depths 1 and 3, two tests a
 # suite so that no suite holds up the parallel run
 FUNC_SESSIONS := \.(back_to_back_sessions|all_backgrounds)$$
@@ -57,6 +75,11 @@ $(eval $(call suite,func_d1_repair,tb_slice,test_top_func,$(SLICE_TB) -GDepth=1 
 # Random abort placements at collar depths 1 and 3
 $(eval $(call suite,abort_d1,tb_slice,test_top_abort,$(SLICE) -GDepth=1))
 $(eval $(call suite,abort_d3,tb_slice,test_top_abort,$(SLICE) -GDepth=3))
+
+# Core resets off the clock grid in strobe, fuse and hold cycles, under
+# functional traffic at collar depths 1 and 3
+$(eval $(call suite,core_reset_d1,tb_slice,test_top_core_reset,$(SLICE_TB) -GDepth=1 $(TRAFFIC)))
+$(eval $(call suite,core_reset_d3,tb_slice,test_top_core_reset,$(SLICE_TB) -GDepth=3 $(TRAFFIC)))
 
 # Collection and analysis on the slice
 $(eval $(call suite,collect_top,tb_slice,test_top_collect,$(SLICE) -GDepth=3))

@@ -710,6 +710,41 @@ async def test_prepare_chain_error(dut):
 
 
 @cocotb.test()
+@cocotb.parametrize(delay=[0, 1, 2, 3, 100])
+async def test_abort_prepare_chain_error(dut, delay):
+    """ABORT around a preparation that fails while another group runs."""
+    def prepare_status(group, count):
+        if group == 5:
+            return {"err": 1, "code": ERR_CHAIN}
+        return {}
+
+    env = await setup(dut, prepare_status=prepare_status)
+    await release(dut)
+    apb = Apb(dut)
+    await program_one_read(apb)
+    await apb.write(GROUP_MASK, (1 << 2) | (1 << 5))
+    await apb.write(CMD, CMD_RUN)
+    for _ in range(4000):
+        if ("prepare", 5, 0) in env.cmds:
+            break
+        await RisingEdge(dut.clk_i)
+    for _ in range(delay):
+        await RisingEdge(dut.clk_i)
+    await apb.write(CMD, CMD_ABORT)
+    status = await wait_idle(dut, apb, 100)
+    assert status & (ST_ABORTED | ST_DONE | ST_ERROR | ST_PASS) == (
+        ST_ABORTED | ST_DONE | ST_ERROR)
+    assert await apb.read(ERROR) == ERR_CHAIN
+    assert await apb.read(IRQ_STATUS) == IRQ_DONE | IRQ_ERROR
+    for _ in range(20):
+        await RisingEdge(dut.clk_i)
+    assert env.cmds == [("prepare", 2, 0), ("prepare", 5, 0), ("abort", 2, 0)], env.cmds
+    assert [m[1:] for m in env.markers] == [(2, 1)], env.markers
+    assert all(b[0] == "free" for b in env.banks), env.banks
+    check_env(env)
+
+
+@cocotb.test()
 async def test_busy_rules(dut):
     """Commands and protected writes while busy are refused; abort is taken."""
     env = await setup(dut)
@@ -1156,6 +1191,34 @@ async def test_boot(dut):
     assert (await apb.read(SUMMARY) >> 8) & 0xFF == 1
     tap_status = int(dut.tap_status_o.value)
     assert tap_status == 0b11101110, f"{tap_status:#010b}"
+    check_env(env)
+
+
+@cocotb.test()
+async def test_boot_prepare_chain_error(dut):
+    """A boot whose preparation of group 4 fails ends without pass."""
+    def prepare_status(group, count):
+        if group == 4:
+            return {"err": 1, "code": ERR_CHAIN}
+        return {}
+
+    env = await setup(dut, boot=True, prepare_status=prepare_status, image_valid=False)
+    await release(dut)
+    for _ in range(400):
+        if int(dut.bisr_done_o.value):
+            break
+        for _ in range(1000):
+            await RisingEdge(dut.clk_i)
+    assert int(dut.bisr_done_o.value) == 1
+    assert int(dut.bisr_pass_o.value) == 0
+    apb = Apb(dut)
+    status = await apb.read(STATUS)
+    assert status & (ST_BUSY | ST_DONE | ST_PASS | ST_ERROR | ST_BOOT) == (
+        ST_DONE | ST_ERROR | ST_BOOT)
+    assert await apb.read(ERROR) == ERR_CHAIN
+    assert await apb.read(IRQ_STATUS) == IRQ_DONE | IRQ_ERROR
+    assert [g for _, g in env.sessions] == [g for g in range(17) if g != 4]
+    assert 4 not in [c[1] for c in env.cmds if c[0] == "merge"]
     check_env(env)
 
 
