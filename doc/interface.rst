@@ -860,13 +860,13 @@ core samples its status again only after the test clock side has taken the
 previous sample, and the copy on the test clock side is renewed every 3 or 4
 TCK cycles.
 
-Capture-DR loads the word that the core held 4 core cycles before some core
-edge between the eighth and the third rising edge of ``tck_i`` before the
-capture edge. A status change is therefore seen by every capture that comes
-more than 8 TCK cycles and 4 core cycles after it, and by no capture that
-comes less than 3 TCK cycles after it. The bounds count rising edges of
-``tck_i``, so they also hold when TCK pauses between scans. They require
-``tck_i`` at 50 MHz or below.
+Capture-DR loads the word that the core held in the cycle before a rising
+edge of ``clk_i`` that comes more than 2 core cycles after the eighth rising
+edge of ``tck_i`` before the capture edge, and at most 4 core cycles after
+the fourth. A status change is therefore seen by every capture whose eighth
+earlier rising edge of ``tck_i`` follows the change. The bounds count rising
+edges of ``tck_i``, so they also hold when TCK pauses between scans. They
+require ``tck_i`` at 50 MHz or below.
 
 A core reset does not reset the crossing. While the core reset is asserted
 the word is zero, because ``STATUS`` is at its reset value and both ports are

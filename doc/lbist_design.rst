@@ -136,7 +136,10 @@ configuration, start and abort registers and the TAP requests before them)
 is therefore cleared at a clock edge, with a whole cycle before the next edge
 that uses it. The TAP's status crossing is not reset by the core reset. Both
 its halves take the TAP reset, so a core reset alone leaves it carrying the
-core's reset status, and its core half drives nothing but the crossing. The asynchronous clear of the earlier revision could change one
+core's reset status, and its core half drives nothing but the crossing. Its
+core half loads the status word straight from the registers at the take,
+because every bit of the word, the reset included, changes only just after a
+rising edge of ``clk_i``. The asynchronous clear of the earlier revision could change one
 of them inside the setup window of an edge and leave ``test_mode_o``, the
 functional owner or the select metastable, or cut a pulse in a gate's latch.
 The release is at the same edge as that of ``bgw_rst_sync``. A synchronous

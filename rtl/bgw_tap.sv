@@ -153,8 +153,6 @@ module bgw_tap
   logic               status_ack_core;
   logic               status_take;
   logic               status_load;
-  logic [StatusW-1:0] status_first_q;
-  logic [StatusW-1:0] status_second_q;
   logic [StatusW-1:0] status_word_q;
   logic [StatusW-1:0] status_tck_q;
 
@@ -172,9 +170,9 @@ module bgw_tap
       .q_o   (status_ack_core)
   );
 
-  // A word is taken only when two successive samples agree. The core reset
-  // asserts asynchronously, and a sample at that edge can mix old and reset bits.
-  assign status_take = (status_ack_core == status_req_q) && (status_first_q == status_second_q);
+  // Every bit of status_i must come from a register of clk_i whose reset is
+  // taken at an edge, because a bit cleared between edges can be taken mid-change.
+  assign status_take = status_ack_core == status_req_q;
 
   always_ff @(posedge clk_i or negedge rst_status_n) begin
     if (!rst_status_n) begin
@@ -185,10 +183,8 @@ module bgw_tap
   end
 
   always_ff @(posedge clk_i) begin
-    status_first_q  <= status_i;
-    status_second_q <= status_first_q;
     if (status_take) begin
-      status_word_q <= status_second_q;
+      status_word_q <= status_i;
     end
   end
 

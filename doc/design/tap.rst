@@ -66,28 +66,38 @@ twentieth of the core clock.
 The status word crosses as one held word with a toggle request and
 acknowledge, each through ``bgw_sync``. Its registers are listed below.
 
-===================  =====  =====================================================
-Register             Clock  Meaning
-===================  =====  =====================================================
-``status_first_q``   core   Status sampled every cycle
-``status_second_q``  core   The sample of the cycle before
-``status_word_q``    core   Word held for the test clock side, no reset
-``status_req_q``     core   Toggles when a new word is held
-``status_ack_q``     TCK    Follows the synchronized request
-``status_tck_q``     TCK    Word that Capture-DR of STATUS loads
-===================  =====  =====================================================
+==================  =====  ======================================================
+Register            Clock  Meaning
+==================  =====  ======================================================
+``status_word_q``   core   Word held for the test clock side, no reset
+``status_req_q``    core   Toggles when a new word is held
+``status_ack_q``    TCK    Follows the synchronized request
+``status_tck_q``    TCK    Word that Capture-DR of STATUS loads
+==================  =====  ======================================================
 
-The core side takes a word when the synchronized acknowledge equals the
-request and the two samples agree. At that edge it loads ``status_word_q``
-from ``status_second_q`` and toggles the request. The test clock side loads
+The core side takes a word at every core edge at which the synchronized
+acknowledge equals the request. At that edge it loads ``status_word_q``
+straight from ``status_i`` and toggles the request. The test clock side loads
 ``status_tck_q`` at the edge at which the synchronized request differs from
-``status_ack_q``, the third or fourth TCK edge after the word was loaded, and
-the acknowledge toggles at the same edge. The core loads the next word two or
-three core edges after it sees the acknowledge. The word is therefore stable
-for at least one TCK cycle before and two core cycles after the edge that
-takes it, and only the request bit can resolve on either side of an edge. A
-round trip is 3 or 4 TCK cycles while the core half of it fits in one TCK
-cycle, which holds for TCK at 50 MHz against the 600 MHz core clock.
+``status_ack_q``, the second or third TCK edge after the first one that
+follows the take, and the acknowledge toggles at the same edge. The core
+takes the next word at the second or third core edge after the first one
+that follows the acknowledge, which is 2 to 4 core cycles after it.
+
+The core half of a round trip therefore ends before the next TCK edge while
+4 core cycles are shorter than one TCK cycle, which holds for TCK at 50 MHz
+against the 600 MHz core clock. A round trip is then 3 or 4 TCK cycles, and
+the word is stable for more than two TCK cycles before and two core cycles
+after the edge that takes it, so only the request bit can resolve on either
+side of an edge. The age bounds of the interface specification (section 8.4)
+follow from these counts. Capture-DR shows the copy loaded at one of the
+four TCK edges before it, and the word of that load was taken more than 2 and
+at most 4 core cycles after the load 3 or 4 TCK edges earlier.
+
+``status_i`` is sampled only at the take. Both tops reset their core through
+``bgw_rst_sync_edge``, so every bit of ``status_i`` comes from registers of
+``clk_i`` that change only just after a rising edge of ``clk_i``, a reset
+included. Each take therefore loads a word that the core held in one cycle.
 
 Both halves are reset by the TAP reset, the core half through a
 ``bgw_rst_sync`` of its own on ``clk_i``. When only one side of a toggle
@@ -96,17 +106,9 @@ side and be acted on after the reset. The side that was reset cannot tell
 when that has passed without a wait that depends on the TCK frequency. With
 both sides and both synchronizers reset together nothing is in flight after a
 TAP reset, and a core reset alone leaves the handshake running on the core's
-reset status. The word registers carry no reset, and the core side loads
-``status_word_q`` before its first request after a reset, so the test clock
-side never takes a word from before it.
-
-The two samples must agree because the core reset of ``bgw_top`` asserts
-asynchronously. A sample taken as the status registers reset can mix old and
-reset bits or go metastable. Such a sample differs from the one after it
-unless it is a clean word, so it is never taken, and the second stage gives a
-metastable sample a full cycle to resolve. The check delays a take by one core
-cycle after each change of the status. ``bgw_lbist_top`` resets its core only
-at edges and needs no such check, but shares the module.
+reset status. The word registers carry no reset. The core side takes its
+first word at the first core edge after the reset, together with the first
+request, so the test clock side never takes a word from before the reset.
 
 4 Assertions
 ============

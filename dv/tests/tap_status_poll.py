@@ -9,13 +9,14 @@ import cocotb
 from cocotb.simtime import get_sim_time
 from cocotb.triggers import Event, FallingEdge, RisingEdge
 
-# Age of a captured status word, from the interface specification's status
-# register section: the word is one that the status held at some time from
-# AGE_TCK_MAX TCK periods and AGE_CORE_MAX core cycles before the capture edge
-# up to AGE_TCK_MIN TCK periods before it
-AGE_TCK_MAX = 8
-AGE_CORE_MAX = 4
-AGE_TCK_MIN = 3
+# Age bounds of the interface specification, section 8.4. A capture shows the
+# status as sampled at a core edge later than OLDEST_CORE core cycles after the
+# OLDEST_TCK-th TCK edge before the capture edge, and no later than NEWEST_CORE
+# core cycles after the NEWEST_TCK-th.
+OLDEST_TCK  = 8
+OLDEST_CORE = 2
+NEWEST_TCK  = 4
+NEWEST_CORE = 4
 
 
 def now_ps():
@@ -140,8 +141,8 @@ class StatusTimeline:
         self.changes.append((earliest, latest, value))
 
     def window(self, edge):
-        return (edge - AGE_TCK_MAX * self.tck_ps - AGE_CORE_MAX * self.clk_ps,
-                edge - AGE_TCK_MIN * self.tck_ps)
+        return (edge - OLDEST_TCK * self.tck_ps + OLDEST_CORE * self.clk_ps,
+                edge - NEWEST_TCK * self.tck_ps + NEWEST_CORE * self.clk_ps)
 
     def allowed(self, edge):
         oldest, newest = self.window(edge)

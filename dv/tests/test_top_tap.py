@@ -1083,9 +1083,11 @@ async def test_status_word_at_run_end(dut):
     await poller.next_capture()
 
     # A core reset alone in mid-polling, with the pin low for several TCK periods
+    # The status clears just after edge r, the second or third rising edge
     await FallingEdge(dut.clk_i)
     dut.rst_ni.value = 0
-    timeline.change(now(), now(), WORD_RESET)
+    fall = now()
+    timeline.change(fall, fall + 4 * clk_ps, WORD_RESET)
     await ClockCycles(dut.clk_i, 3 * period_cycles)
     await FallingEdge(dut.clk_i)
     dut.rst_ni.value = 1
