@@ -5,13 +5,18 @@
 """Transaction model of a ``RUN`` command on the slice, with or without an
 ``ABORT``, written from the interface specification: the operation stream and
 session timing (sections 4.1, 5.1 and 5.2), collection and analysis (sections
-5.4 and 5.5), the command rules (section 6.3), the run (section 6.4) and the
-abort (section 6.6).
+5.4 and 5.5), the command rules (section 6.3), the run (section 6.4), the
+abort (section 6.6) and a preparation whose chain update fails (section 7.2).
 
 Times are cycles of the test request. A session's first operation is its
 start, and the sessions of mask groups follow each other with no idle cycle.
 A retest starts once its group's merge and chain update are done, which the
-specification does not time, so the testbench hands in the start it saw.
+specification does not time, so the testbench hands in the start it saw. The
+same holds for a mask group whose chain is out of step, because its
+preparation shifts the chain. A group whose chain update fails in its
+preparation starts no session and is left out of the run as if it had not
+been in the mask. A session without operations (``BG_MASK = 0``) is its
+marker alone and gives ``CYCLES = L``.
 
 An ``ABORT`` write performed in cycle ``A``, the first cycle of its access
 phase, puts the abort marker on the request in ``A + 2``, so the session in
@@ -28,11 +33,15 @@ held          Due in ``A + 2`` after a normal end in ``A + 1``: its abort marker
               alone in ``A + 2``
 maybe         May have been prepared but not reached the engine: its abort
               marker alone once the last abort marker is back, or never seen
-retest_after  Retest of spares applied before the abort: a whole session once
-              the abort markers are back, with no spares and no further
-              retest, or, if it was already prepared, its abort marker alone
+retest_after  Retest owed at the abort: a whole session once the abort
+              markers are back, with no spares and no further retest
 not_run       Never seen, outcomes unchanged
 ============  =================================================================
+
+An ``ABORT`` never stops a retest. A retest running when it is performed
+runs to its end with its own marker (fate normal), is analyzed, and gets no
+spares because its markers return after ``A - 3``. Every later ``ABORT`` of
+the run has no effect, so the model takes only the first.
 """
 
 from dataclasses import dataclass, field
@@ -54,6 +63,8 @@ except ImportError:
 IRREPARABLE = (IRR_PARENT, IRR_CHILD, IRR_MUST, IRR_SEARCH)
 NUM_SLOTS = 8
 ABORT_DELAY = 2
+ERR_NONE = 0
+ERR_CHAIN = 6
 
 NORMAL = "normal"
 CUT = "cut"
@@ -139,8 +150,8 @@ class Session:
 
     @property
     def last(self):
-        """Cycle of the last operation of a complete session."""
-        return self.start + self.length - 1
+        """Cycle of the last operation of a complete session, or of its lone marker."""
+        return self.start + max(self.length, 1) - 1
 
     def expected_reports(self, latency):
         """(cycle, slot) -> FailReport of every failing read issued."""
@@ -171,6 +182,7 @@ class RunModel:
         self.sessions = []
         self.abort = None
         self.settled = False
+        self.broken = ()
 
     def macro(self, number):
         if number not in self.macros:
@@ -228,17 +240,22 @@ class RunModel:
     # -------------------------------------------------------------------------
     # Plan
     # -------------------------------------------------------------------------
-    def plan(self, group_mask, first, abort=None, retest_starts=()):
+    def plan(self, group_mask, first, abort=None, retest_starts=(), broken=(), out_of_step=()):
         """Sessions of the run and their fates.
 
-        ``first`` is the cycle of the run's first operation, None when the
-        abort came before it. ``abort`` is the cycle in which the ``ABORT``
-        write is performed. ``retest_starts`` lists the first-operation cycles seen for
-        retest sessions, in order. Held and maybe sessions are settled later
-        with :meth:`settle`.
+        ``first`` is the cycle of the run's first operation (or lone marker),
+        None when the abort came before it. ``abort`` is the cycle in which
+        the first ``ABORT`` write is performed. ``retest_starts`` lists the
+        first-operation cycles seen for retest sessions, in order. ``broken``
+        holds the groups whose chain update fails in their preparation, and
+        ``out_of_step`` the groups whose chain is shifted in their
+        preparation, whose start is then not timed. Held, maybe and
+        after-abort retest sessions are settled later with :meth:`settle`.
         """
         self.abort = abort
-        groups = [g for g in range(rm.NUM_GROUPS) if (group_mask >> g) & 1]
+        self.broken = tuple(g for g in broken if (group_mask >> g) & 1)
+        groups = [g for g in range(rm.NUM_GROUPS)
+                  if (group_mask >> g) & 1 and g not in self.broken]
         if self.repair and len(groups) > 2:
             raise ModelAmbiguity("with repair, a retest may run before a third mask group "
                                  "or after it")
@@ -259,33 +276,34 @@ class RunModel:
             # Start cycle
             if previous is None:
                 session.start = first
-            elif not retest and not previous.retest and previous.fate in (NORMAL, CUT):
+            elif (not retest and not previous.retest and previous.fate in (NORMAL, CUT)
+                  and previous.start is not None and previous.length
+                  and group not in out_of_step):
                 session.start = previous.start + previous.length
             elif retest and retest_starts:
                 session.start = retest_starts.pop(0)
 
             # Fate
+            started = session.start is not None and session.start <= abort + 1 \
+                if abort is not None else False
             if abort is None:
                 session.fate = NORMAL
+            elif retest:
+                session.fate = NORMAL if started else RETEST_AFTER
             elif stage != RUNNING:
-                if retest:
-                    session.fate = RETEST_AFTER
-                else:
-                    session.fate = MAYBE if stage == AFTER_CUT else NOT_RUN
+                session.fate = MAYBE if stage == AFTER_CUT else NOT_RUN
             elif session.start is not None and session.last <= abort + 1:
                 session.fate = NORMAL
-            elif session.start is not None and session.start <= abort + 1:
+            elif started:
                 session.fate = CUT
-            elif (previous is not None and not retest and previous.fate == NORMAL
+            elif (previous is not None and not previous.retest and previous.fate == NORMAL
                   and session.start == abort + ABORT_DELAY):
                 session.fate = HELD
-            elif retest:
-                session.fate = RETEST_AFTER
             else:
                 session.fate = MAYBE
             if session.fate == CUT:
                 stage = AFTER_CUT
-            elif session.fate != NORMAL:
+            elif session.fate not in (NORMAL, RETEST_AFTER) and stage == RUNNING:
                 stage = STOPPED
 
             # Operations, analysis and retests
@@ -325,11 +343,11 @@ class RunModel:
         """Settle held, maybe and after-abort retest sessions from what was seen.
 
         ``seen`` maps a session's index to (start, operations, marker cycle),
-        or to None when the session never appeared. Returns a list of
-        problems with the rules of section 6.6.
+        optionally followed by the marker's abort flag, or to None when the
+        session never appeared. Returns a list of problems with the rules of
+        section 6.6.
         """
         problems = []
-        first_retest = True
         for index, session in enumerate(self.sessions):
             if session.fate not in (HELD, MAYBE, RETEST_AFTER):
                 continue
@@ -343,23 +361,23 @@ class RunModel:
                     problems.append(f"{label}: its spares were applied, but it was not "
                                     "retested after the abort")
                 continue
-            start, count, marker = got
+            start, count, marker = got[:3]
+            flagged = len(got) > 3 and bool(got[3])
             session.start = start if start is not None else marker
             session.marker = marker
-            if session.fate == RETEST_AFTER and count == session.length:
-                self._issue(session, count)
+            if session.fate == RETEST_AFTER:
+                if count != session.length or flagged:
+                    problems.append(f"{label}: {count} operations"
+                                    f"{' and an abort marker' if flagged else ''}"
+                                    f", expected the whole retest of {session.length}, which "
+                                    "no ABORT stops")
+                self._issue(session, min(count, session.length))
                 self._analyze(session, False)
                 session.fate = NORMAL
-                first_retest = False
                 continue
             if count:
                 problems.append(f"{label}: {count} operations before its abort marker, expected "
-                                + ("none" if session.fate != RETEST_AFTER else
-                                   f"none or a whole retest of {session.length}"))
-            if session.fate == RETEST_AFTER and not first_retest:
-                problems.append(f"{label}: aborted, though only a retest prepared at the abort "
-                                "may be")
-            first_retest = False
+                                "none")
             self._issue(session, min(count, session.length))
             self._mark_aborted(session)
             session.fate = HELD
@@ -394,12 +412,17 @@ class RunModel:
         retests = sum(1 for s in self.appeared() if s.retest)
         return value | (min(retests, 255) << SUMMARY_RETESTS_SHIFT)
 
+    def error(self):
+        """Expected ``ERROR.CODE`` after the run."""
+        return ERR_CHAIN if self.broken else ERR_NONE
+
     def irq_status(self):
         """Expected ``IRQ_STATUS`` after the run, cleared before it."""
-        return IRQ_DONE | (IRQ_IRREPARABLE if self.irreparable() else 0)
+        value = IRQ_DONE | (IRQ_IRREPARABLE if self.irreparable() else 0)
+        return value | (IRQ_ERROR if self.broken else 0)
 
     def passed(self):
-        return not self.aborted() and not self.irreparable()
+        return not self.aborted() and not self.irreparable() and not self.broken
 
     def cycles(self, before):
         """Expected ``CYCLES``: the last complete session's length, else ``before``."""
@@ -470,16 +493,81 @@ def _selfcheck():
     assert [s.fate for s in sessions] == [NORMAL, CUT] and sessions[1].issued == 1
     assert model.last_group(0) == 2
 
-    # Repair with the abort in the retest: the spares stay, the group is aborted
+    # Abort in the retest: the retest runs to its end and is analyzed
     image = rm.RepairImage()
     faults = {8: [Fault(FAULT_STUCK1, 10, 4 * 3), Fault(FAULT_STUCK1, 10, 4 * 9)]}
     model = RunModel(image, program, 1, faults, True, lat)
     sessions = model.plan(0b10, 0, abort=ops + 3000, retest_starts=[ops + 2000])
-    assert [s.fate for s in sessions] == [NORMAL, CUT] and sessions[1].retest
+    assert [s.fate for s in sessions] == [NORMAL, NORMAL] and sessions[1].retest
+    assert sessions[1].issued == ops and sessions[1].marker == 2 * ops + 1999
     assert image.macros[8].rows[0] == rm.Slot(True, 10, False)
-    assert image.macros[8].outcome == ABORTED
+    assert image.macros[8].outcome == NO_FAULT
     assert sessions[1].reports[0] == {}
+    assert model.settle({}) == []
+    assert model.aborted() and not model.passed() and model.cycles(0) == ops + lat
     assert model.summary() == SUMMARY_FAULT | SUMMARY_REPAIRED | (1 << SUMMARY_RETESTS_SHIFT)
+
+    # A faulty spare row found by a retest that an abort does not stop: no new slot
+    image = rm.RepairImage()
+    faults = {11: [Fault(FAULT_STUCK1, 40, 4 * io + 1) for io in range(6)]
+              + [Fault(FAULT_STUCK1, 256, 4 * 7 + 1)]}
+    model = RunModel(image, program, 1, faults, True, lat)
+    sessions = model.plan(0b10, 0, abort=ops + 2500, retest_starts=[ops + 2000])
+    assert [s.fate for s in sessions] == [NORMAL, NORMAL]
+    assert sessions[0].applied == {11: ([40], [])}
+    assert list(sessions[1].reports[3].values())[0].ios[:1] == (7,)
+    assert image.macros[11].outcome == REPAIRED
+    assert [slot.en for slot in image.macros[11].rows + image.macros[11].ios] == \
+        [True] + [False] * 7
+
+    # A retest owed at an abort that cut the next group runs whole, never as a marker
+    image = rm.RepairImage()
+    faults = {8: [Fault(FAULT_STUCK1, 10, 4 * 3), Fault(FAULT_STUCK1, 10, 4 * 9)]}
+    model = RunModel(image, program, 1, faults, True, lat)
+    sessions = model.plan(0b110, 0, abort=ops + 1900)
+    assert [s.fate for s in sessions] == [NORMAL, CUT, RETEST_AFTER]
+    assert len(model.settle({2: (None, 0, ops + 1902 + lat + 5, 1)})) == 1
+    model = RunModel(rm.RepairImage(), program, 1, faults, True, lat)
+    model.plan(0b110, 0, abort=ops + 1900)
+    assert model.settle({2: (ops + 3000, ops, 2 * ops + 2999, 0)}) == []
+    assert model.image.macros[8].outcome == NO_FAULT
+
+    # Abort in the first retest: the second group's spares count, its retest runs after
+    image = rm.RepairImage()
+    faults = {8: [Fault(FAULT_STUCK1, 10, 4 * 3), Fault(FAULT_STUCK1, 10, 4 * 9)],
+              16: [Fault(FAULT_STUCK1, 20, 4 * 2), Fault(FAULT_STUCK1, 20, 4 * 5)]}
+    model = RunModel(image, program, 1, faults, True, lat)
+    sessions = model.plan(0b110, 0, abort=2 * ops + 100, retest_starts=[2 * ops, 3 * ops + 50])
+    assert [(s.group, s.retest, s.fate) for s in sessions] == \
+        [(1, False, NORMAL), (2, False, NORMAL), (1, True, NORMAL), (2, True, RETEST_AFTER)]
+    assert model.settle({3: (3 * ops + 50, ops, 4 * ops + 49, 0)}) == []
+    assert image.macros[8].outcome == NO_FAULT and image.macros[16].outcome == NO_FAULT
+    assert model.summary() == SUMMARY_FAULT | SUMMARY_REPAIRED | (2 << SUMMARY_RETESTS_SHIFT)
+
+    # A group whose chain update fails is left out; the next one follows back to back
+    image = rm.RepairImage()
+    faults = {8: [Fault(FAULT_STUCK1, 10, 4 * 3)], 24: [Fault(FAULT_STUCK1, 30, 4 * 6)]}
+    model = RunModel(image, program, 1, faults, False, lat)
+    sessions = model.plan(0b1110, 0, broken=(2,))
+    assert [(s.group, s.start) for s in sessions] == [(1, 0), (3, ops)]
+    assert model.error() == ERR_CHAIN and not model.passed()
+    assert model.irq_status() == IRQ_DONE | IRQ_ERROR
+    assert image.macros[16].outcome == 0 and image.macros[24].outcome == REPAIRED
+    model = RunModel(rm.RepairImage(), program, 1, faults, False, lat)
+    sessions = model.plan(0b1110, 0, broken=(2,), out_of_step=(3,))
+    assert [(s.group, s.start) for s in sessions] == [(1, 0), (3, None)]
+    model = RunModel(rm.RepairImage(), program, 1, faults, False, lat)
+    assert model.plan(0b100, None, broken=(2,)) == [] and model.cycles(9) == 9
+    assert model.last_group(4) == 4 and model.summary() == 0
+
+    # Marker-only session: CYCLES = L, STATUS.GROUP unchanged, every macro NO_FAULT
+    image = rm.RepairImage()
+    model = RunModel(image, program, 0, {}, True, lat)
+    sessions = model.plan(0b1000, 500)
+    assert sessions[0].length == 0 and sessions[0].marker == 500
+    assert model.cycles(ops + lat) == lat and model.last_group(7) == 7
+    assert image.macros[24].outcome == NO_FAULT and model.passed()
+    assert model.last_return() == 500 + lat
 
     # Abort long after the first group's results were taken: it is retested after
     image = rm.RepairImage()

@@ -63,7 +63,7 @@ CASES = [
     Case("marker_return_first_petrel", "marker", 0, repair=True),
     Case("marker_return_middle_shrike", "marker", -2),
     Case("marker_return_last_avocet", "marker", -1, repair=True),
-    # Operations of the retest issued before the abort
+    # Operations of the retest issued before the abort, which never stops a retest
     Case("retest_early_kingfisher", "retest", 9, repair=True),
     Case("retest_late_dipper", "retest", 1500, repair=True),
     # Cycles after the first group's markers are back, the second group running
@@ -467,8 +467,8 @@ async def check_registers(env, model, polls, enable, problems, what):
     if status & mask != want & mask:
         problems.append(f"{what}: STATUS 0x{status:08x}, model 0x{want:08x}")
     error = await env.read(r.ERROR_OFFSET)
-    if error != 0:
-        problems.append(f"{what}: ERROR 0x{error:08x}, model 0")
+    if error != model.error():
+        problems.append(f"{what}: ERROR 0x{error:08x}, model code {model.error()}")
     irq_status = await env.read(r.IRQ_STATUS_OFFSET)
     if irq_status != model.irq_status():
         problems.append(f"{what}: IRQ_STATUS 0x{irq_status:x}, model 0x{model.irq_status():x}")
@@ -657,7 +657,8 @@ async def abort_case(dut, case):
             continue
         begun = got.first_cycle
         seen[index] = (begun if got.ops else None, len(got.ops),
-                       got.marker.cycle if got.marker else None)
+                       got.marker.cycle if got.marker else None,
+                       got.marker.abort if got.marker else 0)
         if session.fate == HELD and (got.ops or begun != abort + 2):
             problems.append(f"group {session.group}: started behind the last operation in cycle "
                             f"{abort + 1}, so its abort marker is due alone in cycle "
