@@ -32,6 +32,9 @@ CI_UNIT_SUITES := \
 # Collars at depth 3, SR-4, abort           ci_review_d3      abort_before_last_op
 # SR-5                                      ci_review_d3      reset_between_body_and_kind
 # Collection on the slice                   ci_collect_d3     empty_sessions
+# Failed chain update in a preparation      ci_sched_d1       broken_chain_alone
+# Marker-only session, CYCLES and GROUP     ci_sched_d1       marker_only_after_reset
+# ABORT during a retest                     ci_sched_d1       retest_abort_linnet
 # Repair image, fuse load, DR-3             ci_repair         test_dr3_reload_and_refusal
 # Fuse programming, DR-4                    ci_repair         test_dr4_refused_bits
 # SR-1                                      ci_repair         test_unprogrammable_word
@@ -72,8 +75,8 @@ CI_UNIT_SUITES := \
 #   repair_fuse_tb repair_tb repair_err_tb repair_load_tb repair_boot_tb
 #   slice_boot slice_d3 slice_d1 tap_tb tap_reset_tb func_d3 func_d1
 #   func_d3_repair func_d1_repair abort_d1 abort_d3 collect_top corner_d1
-#   corner_d3 review_d3 and every lbist_* suite on tb_lbist but those of
-#   CI_WHOLE_SUITES
+#   corner_d3 review_d3 sched_d1 sched_d3 and every lbist_* suite on
+#   tb_lbist but those of CI_WHOLE_SUITES
 
 ci_empty  :=
 ci_space  := $(ci_empty) $(ci_empty)
@@ -111,6 +114,8 @@ $(eval $(call ci_suite,ci_path_d1,tb_slice,test_top_path,$(SLICE) -GDepth=1,\
 $(eval $(call ci_suite,ci_review_d3,tb_slice,test_top_review,$(SLICE) -GDepth=3,\
   abort_before_last_op reset_between_body_and_kind))
 $(eval $(call ci_suite,ci_collect_d3,tb_slice,test_top_collect,$(SLICE) -GDepth=3,empty_sessions))
+$(eval $(call ci_suite,ci_sched_d1,tb_slice,test_top_sched,$(SLICE) -GDepth=1,\
+  broken_chain_alone marker_only_after_reset retest_abort_linnet))
 
 # Logic test subsystem on its harness
 $(eval $(call ci_lbist_suite,ci_lbist_run,tb_lbist,test_lbist_run,$(LBIST_RUN),\

@@ -58,6 +58,11 @@ $(eval $(call suite,func_d1_repair,tb_slice,test_top_func,$(SLICE_TB) -GDepth=1 
 $(eval $(call suite,abort_d1,tb_slice,test_top_abort,$(SLICE) -GDepth=1))
 $(eval $(call suite,abort_d3,tb_slice,test_top_abort,$(SLICE) -GDepth=3))
 
+# Failed preparation, marker-only session and ABORT against retests at
+# collar depths 1 and 3
+$(eval $(call suite,sched_d1,tb_slice,test_top_sched,$(SLICE) -GDepth=1))
+$(eval $(call suite,sched_d3,tb_slice,test_top_sched,$(SLICE) -GDepth=3))
+
 # Collection and analysis on the slice
 $(eval $(call suite,collect_top,tb_slice,test_top_collect,$(SLICE) -GDepth=3))
 $(eval $(call suite,corner_d1,tb_slice,test_top_corner,$(SLICE) -GDepth=1))
