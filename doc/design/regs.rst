@@ -107,8 +107,14 @@ A run visits the groups of ``GROUP_MASK`` in ascending order. A group is
 prepared when all of the following hold: no command is in flight at the repair
 unit, no start is waiting for the engine, fewer than two prepared sessions are
 still open, every closed session has been merged, and ``idle_free_i`` is high
-on all eight slots. ``Prepare(g)`` is then issued, and on its ``done_i`` the
-session is offered to the engine on ``start_valid_o``. The engine takes one
+on all eight slots. ``Prepare(g)`` is then issued, and on its ``done_i``
+without an error the session is offered to the engine on ``start_valid_o``.
+
+A ``Prepare`` that ends with an error has failed its chain update and opened
+no collection bank. The session is then neither queued nor offered to the
+engine, and the next group or queued retest is prepared as if ``g`` had not
+been in the mask. The error is kept in ``ERROR`` like any other, and a flag
+of the run keeps ``PASS`` and ``bisr_pass_o`` clear at its end. The engine takes one
 start while a session runs, so the next group is prepared and started during
 the current session and follows it with no idle cycle.
 
@@ -126,8 +132,8 @@ retest sessions handed to the engine, saturating at 255.
 Every retest round consumes at least one spare of the group, so a group is
 retested at most 64 times. The scheduler stops queuing retests after 1,088 in
 one run (136 macros of 8 spares) and asserts that this limit is never reached.
-``PASS`` is set at the end of a run that was not aborted and in which no
-``Merge`` reported ``irreparable``.
+``PASS`` is set at the end of a run that was not aborted, in which no
+``Prepare`` failed and no ``Merge`` reported ``irreparable``.
 
 2.3 Cycle count
 ---------------
@@ -140,23 +146,42 @@ with the session's marker and is taken out when the marker returns on
 distance from the first operation to the returned marker, both cycles
 included. An abort marker leaves ``CYCLES`` unchanged.
 
+A marker with no operation of its session before it (``BG_MASK = 0``) is
+stamped with the counter's next value, which is the value the counter holds
+in the cycle after the marker. The count of such a session is then the
+return latency alone, whatever ran before it.
+
 2.4 Abort
 ---------
 
 ``ABORT`` while busy with a run starts the abort sequence. Prepared sessions
-that are not started are dropped from the start port, and ``abort_o`` pulses
-once in the next cycle if the engine holds a session whose marker has not yet
-appeared on ``test_req_i``. No further group of the mask is prepared. The
-scheduler then waits until the engine is idle, every marker seen
-on ``test_req_i`` has returned on ``eos_i`` and no ``Prepare`` is in flight.
+that are not started are dropped from the start port, and no further group of
+the mask is prepared. The scheduler keeps the retest flag of every prepared
+session in the prepared queue, and a copy of the flags of the one or two
+sessions the engine holds (``live_retest_q``, oldest first). In the next cycle
+(state ``AbortPulse``) ``abort_o`` pulses if the engine runs a session whose
+marker has not yet appeared on ``test_req_i`` and that session is not a
+retest. The engine's abort also drops a session it has taken to follow, which
+then stays in the prepared queue. A running retest is left alone. When a
+session that is not a retest waits behind it in the engine, the scheduler arms
+``chain_armed_q`` and pulses ``abort_o`` in the cycle the retest's marker is
+on ``test_req_i``. The engine has chained the next session in by then, so its
+first token becomes its abort marker and it issues no operation.
 
-A session that was prepared but never reached the engine still holds an open
-collection bank, and only a marker can close it. The scheduler starts that
-session and pulses ``abort_o`` in the cycle the engine takes the start. The
-engine counts a start taken in the abort cycle as taken before the abort, so
-the session issues no operation and its abort marker, in the next cycle,
-frees the bank. Each such session is followed by the same settling wait as the
-first abort, so a second leftover session is handled the same way.
+The scheduler then waits (state ``AbortSettle``) until the engine is idle,
+every marker seen on ``test_req_i`` has returned on ``eos_i`` and no
+``Prepare`` is in flight. A running retest is waited for in the same way.
+
+A session that was prepared but never ran still holds an open collection bank,
+and only a marker can close it. The scheduler starts the oldest such session
+(state ``AbortCleanStart``). A retest runs in full. For any other session
+``abort_o`` pulses in the cycle the engine takes the start. The engine counts a
+start taken in the abort cycle as taken before the abort, so the session issues
+no operation and its abort marker, in the next cycle, frees the bank. Each such
+session is followed by the same settling wait as the first abort, so a second
+leftover session is handled the same way. ``RETESTS`` counts a retest when the
+engine first takes it, and a flag of each queue entry keeps a retest that was
+dropped and started again from being counted twice.
 
 Every session closed by an abort marker gets ``Abort(g)``, and every session
 closed normally after the abort gets ``Merge(g)`` with ``apply`` clear. The
@@ -166,13 +191,13 @@ the repair unit is idle, busy with a ``Prepare`` or still merging an earlier
 group. A ``Merge`` with ``apply`` set completes as issued after an abort, and
 when it applies new spares it still queues the group's retest. Retests queued
 before the abort are kept.
+
 Once the queues of the aborted sessions are empty (state ``AbortDrain``), the
 scheduler moves to ``AbortRetest`` if a retest is queued and prepares and
 starts the retests as in a run. Their merges have ``apply`` clear, so they
-queue nothing further. An ``ABORT`` in ``AbortRetest`` restarts the abort
-sequence with the retest queue cleared, and an ``ABORT`` in any earlier state
-of the sequence is ignored. ``BUSY`` clears once the queues are empty, and
-``ABORTED`` and ``DONE`` are set.
+queue nothing further. Every ``ABORT`` after the first is ignored until
+``BUSY`` clears, in every state of the sequence. ``BUSY`` clears once the
+queues are empty, and ``ABORTED`` and ``DONE`` are set.
 
 ``ABORT`` during ``FUSE_LOAD`` or ``FUSE_PROGRAM`` skips the repair command if
 it has not been issued yet, which includes an ``ABORT`` taken in the cycle the
@@ -223,24 +248,27 @@ access rules and the read multiplexer lie between the request registers and
 the response registers and write enables of the next cycle.
 The cycle count subtracts in the cycle after the
 marker returns and the time base only increments, so no path holds more than
-one 32-bit adder.
+one 32-bit adder. The stamp of a session without operations takes the
+increment's result through the stamp multiplexer, ahead of the stamp queue's
+registers, and never reaches the subtraction.
 
-A synthesis run of ``bgw_regs`` alone at the ASAP7 slow corner (RVT cells)
-with the block's constraints (1,667 ps clock, 500 ps input and output delays on
-the APB ports) gave the results below. The estimate includes the layout's
-wires, clock tree and port buffers, while the ideal figure counts wires by
-fan-out alone before any repair. Across the four runs made with the APB
-request registered in the setup phase, the estimate stayed between +2 and
-+20 ps and the ideal slack between -117 and -26 ps, always on the time base's
-increment or the cycle count's subtraction in ``bgw_sched_track``.
+A synthesis run of ``bgw_regs`` alone (``make synth-units``) at the ASAP7
+slow corner (RVT cells) with the block's constraints (1,667 ps clock, 500 ps
+input and output delays on the APB ports) gave the results below. The estimate
+includes the layout's wires, clock tree and port buffers, while the ideal
+figure counts wires by fan-out alone before any repair. The worst paths lie on
+the time base's increment, the stamp queue's input and the cycle count's
+subtraction in ``bgw_sched_track``. Their ideal slack has moved by tens of
+picoseconds between runs of nearly the same RTL, because synthesis spends
+spare time on area.
 
 =================================  ==============================================
 Item                               Result
 =================================  ==============================================
-Cells, of them registers           3,471, 875
+Cells, of them registers           3,414, 884
 Worst path, estimate               ``u_track.now_q`` to ``u_track.cycles_q``
-Worst slack, estimate              +5 ps
-Worst path, ideal                  ``u_track.now_q`` to ``u_track.cycles_q``
-Worst slack, ideal                 -26 ps
-APB response register to output    +805 ps
+Worst slack, estimate              +15 ps
+Worst path, ideal                  ``u_track.now_q`` to ``u_track.fifo_q``
+Worst slack, ideal                 -78 ps
+APB response register to output    +782 ps
 =================================  ==============================================
