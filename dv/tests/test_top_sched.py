@@ -62,11 +62,13 @@ class ChainWatch:
     def __init__(self, env):
         self.env = env
         self.shifts = [0] * rm.NUM_GROUPS
+        self.last_shift = [None] * rm.NUM_GROUPS
         self.updates = []
         cocotb.start_soon(self._run())
 
     def clear(self):
         self.shifts = [0] * rm.NUM_GROUPS
+        self.last_shift = [None] * rm.NUM_GROUPS
         self.updates = []
 
     def updated(self, group, since=0):
@@ -88,6 +90,7 @@ class ChainWatch:
             for group in range(rm.NUM_GROUPS):
                 if (shift >> group) & 1:
                     self.shifts[group] += 1
+                    self.last_shift[group] = cycle
                 if (update >> group) & 1:
                     self.updates.append((cycle, group))
 
@@ -434,6 +437,41 @@ async def broken_chain_with_retest(dut):
     await broken_in_mask(dut, "broken_chain_with_retest", True)
 
 
+@cocotb.test()
+async def broken_chain_then_abort(dut):
+    """ABORT in the group before a broken chain, after that chain's preparation has failed."""
+    rng = random.Random("broken_chain_then_abort")
+    group = rng.randrange(1, DATA_GROUPS - 1)
+    faults = {8 * g + slot: single_cells(rng, 2)
+              for g in (group - 1, group + 1) for slot in rng.sample(range(8), 2)}
+    env, watch, problems = await broken_load(dut, group, faults)
+    r = env.regs
+    mask = 0b111 << (group - 1)
+    await env.clear_macros()
+    await env.inject_all(faults)
+    watch.clear()
+    actives = await group_actives(env, group)
+    before = await read_before(env)
+    mark = await start_run(env, mask, False, r.IRQ_ERROR)
+    first = await next_op(env, mark, RUN_LIMIT)
+    abort = await abort_write(env, first + rng.randrange(1800, 2000), problems,
+                              "ABORT before the last group")
+    polls = await wait_idle(env, RUN_LIMIT, "run with a broken chain and an ABORT")
+    last_shift = watch.last_shift[group]
+    if last_shift is None or last_shift >= abort:
+        problems.append(f"group {group}'s preparation shifted up to cycle {last_shift}, not "
+                        f"before the ABORT in {abort}: the case lost its point")
+    model = RunModel(blank_image(), WRITE_READ, 1, faults, False, env.latency)
+    model.plan(mask, first, abort=abort, broken=(group,), out_of_step=(group + 1,))
+    settle_seen(env, model, env.mon.sessions(since=mark), problems)
+    no_session_of(env, mark, group, problems, "broken and aborted")
+    broken_chain_shifted(watch, group, problems, "broken and aborted")
+    await check_run(env, model, mark, polls, r.IRQ_ERROR, before, [group - 1, group + 1],
+                    problems, "broken and aborted")
+    await broken_group_kept(env, group, actives, problems, "broken and aborted")
+    report(dut, problems)
+
+
 # -----------------------------------------------------------------------------
 # Marker-only session
 # -----------------------------------------------------------------------------
@@ -534,6 +572,54 @@ async def marker_only_after_core_reset(dut):
     report(dut, problems)
 
 
+@cocotb.test()
+async def marker_only_mask(dut):
+    """Marker-only sessions of three groups in one run, after a run with operations."""
+    rng = random.Random("marker_only_mask")
+    env, _, _, _ = await start_bench(dut)
+    r = env.regs
+    lat = env.latency
+    problems = []
+    groups = rng.sample(range(rm.NUM_GROUPS), 4)
+    earlier, groups = groups[0], sorted(groups[1:])
+    await run_with_ops(env, earlier, problems, f"run of group {earlier}")
+    before = await read_before(env)
+    mask = sum(1 << g for g in groups)
+    mark = await start_run(env, mask, False, r.IRQ_DONE, bg_mask=0)
+    polls = await wait_idle(env, RUN_LIMIT, "marker-only run of three groups")
+    observed = env.mon.sessions(since=mark)
+    model = RunModel(blank_image(), WRITE_READ, 0, {}, False, lat)
+    model.plan(mask, observed[0].first_cycle if observed else None)
+    fill_starts(model, observed)
+    if [(s.group, len(s.ops)) for s in observed] != [(g, 0) for g in groups]:
+        problems.append(f"sessions {[(s.group, len(s.ops)) for s in observed]}, expected the "
+                        f"markers of groups {groups} alone")
+    flagged = [q for q in env.mon.reqs if q.cycle >= mark and (q.valid or q.abort)]
+    if flagged:
+        problems.append(f"request {flagged[0]} in a run without operations")
+    backs = set()
+    for session in observed:
+        marker = session.marker
+        if marker is None or not marker.active or marker.abort:
+            problems.append(f"group {session.group}: marker {marker}")
+            continue
+        back = marker.cycle + lat
+        backs.add(back)
+        slots = sorted(x.slot for x in env.mon.reports_between(back, back)
+                       if x.report.eos and not x.report.abort and not x.report.valid)
+        if slots != list(range(8)):
+            problems.append(f"group {session.group}: marker back on slots {slots} in cycle {back}")
+    for x in env.mon.reports_between(mark, env.mon.cycle):
+        if x.cycle not in backs or x.report.valid:
+            problems.append(f"report in cycle {x.cycle} slot {x.slot}: {x.report}")
+            break
+    await check_end(env, model, polls, r.IRQ_DONE, before, problems, "marker-only mask")
+    await check_windows(env, model.image, groups, range(8), problems, "marker-only mask")
+    env.dut._log.info(f"marker-only mask {groups} after group {earlier}: markers in "
+                      f"{[s.marker.cycle for s in observed if s.marker]}")
+    report(dut, problems)
+
+
 # -----------------------------------------------------------------------------
 # ABORT and retests
 # -----------------------------------------------------------------------------
@@ -608,6 +694,49 @@ def make_retest_abort(test_name):
 for _name in ("retest_abort_linnet", "retest_abort_siskin", "retest_abort_bunting",
               "retest_abort_warbler"):
     globals()[_name] = make_retest_abort(_name)
+
+
+@cocotb.test()
+async def abort_at_retest_start(dut):
+    """ABORT from three cycles before the retest's first operation to that cycle.
+
+    A first run without an ABORT gives the retest's start, and the same
+    stimulus is run again with the ABORT placed against it.
+    """
+    rng = random.Random("abort_at_retest_start")
+    group = rng.randrange(DATA_GROUPS)
+    faults = {8 * group + rng.randrange(8): must_repair_word(rng, rng.randrange(250))}
+    problems = []
+    bench = None
+    lead = None
+    for offset in (None, -3, -2, -1, 0):
+        env, watch, _, _ = await start_bench(dut, faults=faults, bench=bench)
+        bench = (env, watch)
+        what = "no ABORT" if offset is None else f"ABORT {offset} cycles from the retest"
+        before = await read_before(env)
+        mark = await start_run(env, 1 << group, True, env.regs.IRQ_DONE)
+        first = await next_op(env, mark, RUN_LIMIT)
+        abort = None
+        if offset is not None:
+            abort = await abort_write(env, first + lead + offset, problems, what)
+        polls = await wait_idle(env, RUN_LIMIT, what)
+        observed = env.mon.sessions(since=mark)
+        retest = observed[1].first_cycle if len(observed) > 1 else None
+        running = retest is not None and (abort is None or retest <= abort + 1)
+        model = RunModel(blank_image(), WRITE_READ, 1, faults, True, env.latency)
+        model.plan(1 << group, first, abort=abort, retest_starts=[retest] if running else [])
+        settle_seen(env, model, observed, problems)
+        no_abort_marker(env, mark, problems, what)
+        await check_run(env, model, mark, polls, env.regs.IRQ_DONE, before, [group], problems,
+                        what)
+        dut._log.info(f"{what}: group {group}, first op {first}, ABORT in {abort}, "
+                      f"retest from {retest}")
+        if retest is None:
+            problems.append(f"{what}: no retest of group {group}")
+            break
+        if lead is None:
+            lead = retest - first
+    report(dut, problems)
 
 
 async def two_group_run(dut, seed, both, bench=None):
