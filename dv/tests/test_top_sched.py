@@ -6,11 +6,12 @@
 import random
 
 import cocotb
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import ClockCycles, FallingEdge
 
 from model import repair_model as rm
-from model.collect_model import REPAIRED, STATUS_NAMES
-from model.march_model import FAULT_STUCK1, Element, Fault, geometry, session_ops
+from model.collect_model import NO_FAULT, REPAIRED, STATUS_NAMES
+from model.march_model import (
+    FAULT_STUCK1, MARCH_C_MINUS, Element, Fault, geometry, session_ops)
 from model.run_model import CUT, HELD, MAYBE, NORMAL, RETEST_AFTER, RunModel
 from slice_env import SliceEnv
 from test_top_abort import check_sessions, check_stray, check_windows, timed_access, write_at
@@ -22,6 +23,7 @@ SPARE_ROW_BASE = 256
 # sessions of 2,048 operations with two chain updates between them.
 RUN_LIMIT = 60_000
 LOAD_LIMIT = 60_000
+BOOT_LIMIT = 600_000
 
 # up, column fast, {w0, r0}
 WRITE_READ = [Element(0, 1, [(1, 0), (0, 0)])]
@@ -469,6 +471,113 @@ async def broken_chain_then_abort(dut):
     await check_run(env, model, mark, polls, r.IRQ_ERROR, before, [group - 1, group + 1],
                     problems, "broken and aborted")
     await broken_group_kept(env, group, actives, problems, "broken and aborted")
+    report(dut, problems)
+
+
+@cocotb.test()
+async def broken_chain_abort_in_shift(dut):
+    """ABORT while the broken chain is shifted in its preparation: no session, no hang."""
+    rng = random.Random("broken_chain_abort_in_shift")
+    group = rng.randrange(DATA_GROUPS)
+    env, watch, problems = await broken_load(dut, group)
+    r = env.regs
+    actives = await group_actives(env, group)
+    watch.clear()
+    mark = await start_run(env, 1 << group, True, r.IRQ_DONE)
+    while watch.last_shift[group] is None and env.mon.cycle < mark + RUN_LIMIT:
+        await FallingEdge(dut.clk_i)
+    begun = watch.last_shift[group]
+    if begun is None:
+        report(dut, problems + [f"no shift of group {group}'s chain after the RUN"])
+    abort = await abort_write(env, begun + rng.randrange(20, 1000), problems,
+                              "ABORT in the chain shift")
+    shifting = watch.last_shift[group] >= abort - 1
+    polls = await wait_idle(env, RUN_LIMIT, "run aborted in a broken chain's shift")
+    status = polls[-1][1]
+    error = await env.read(r.ERROR_OFFSET)
+    dut._log.info(f"group {group}: shift from {begun}, ABORT in {abort}, "
+                  f"{watch.shifts[group]} shift cycles, BUSY clear in {polls[-1][0]}, "
+                  f"STATUS 0x{status:08x}, ERROR 0x{error:08x}")
+    if not shifting:
+        problems.append(f"group {group}'s chain stopped shifting before the ABORT in {abort}: "
+                        "the case lost its point")
+    want = r.STATUS_DONE | r.STATUS_ABORTED | r.STATUS_IMAGE_VALID
+    if status & (want | r.STATUS_PASS | r.STATUS_BUSY) != want:
+        problems.append(f"STATUS 0x{status:08x}, expected DONE, ABORTED, IMAGE_VALID, PASS clear")
+    if error & r.ERROR_CODE_MASK != r.ERR_CHAIN:
+        problems.append(f"ERROR 0x{error:08x} after {watch.shifts[group]} shift cycles, "
+                        "expected the chain update in progress to finish with CHAIN")
+    if watch.updated(group):
+        problems.append(f"update strobe of group {group} with its return inverted")
+    no_session_of(env, mark, group, problems, "ABORT in the shift")
+    check_stray(env, mark, env.mon.cycle, [], problems, "ABORT in the shift")
+    await broken_group_kept(env, group, actives, problems, "ABORT in the shift")
+    report(dut, problems)
+
+
+@cocotb.test()
+async def broken_chain_boot(dut):
+    """Boot with one group's chain return inverted: every other group runs, bisr_pass_o low."""
+    rng = random.Random("broken_chain_boot")
+    group = rng.randrange(rm.NUM_GROUPS)
+    env = SliceEnv(dut)
+    await env.start()
+    watch = ChainWatch(env)
+    r = env.regs
+    problems = []
+    await env.clear_macros()
+    await env.fuse_clear()
+    await FallingEdge(dut.clk_i)
+    dut.chain_flip_i.value = 1 << group
+    mark = env.mon.cycle
+    await env.reset(boot_en=1)
+    while str(dut.bisr_done_o.value) != "1":
+        if env.mon.cycle - mark > BOOT_LIMIT:
+            status = await env.read(r.STATUS_OFFSET)
+            raise AssertionError(f"boot: hang, bisr_done_o low {BOOT_LIMIT} cycles after the "
+                                 f"reset (STATUS 0x{status:08x})")
+        await ClockCycles(dut.clk_i, 256)
+    dut._log.info(f"boot with group {group}'s chain broken: done by cycle {env.mon.cycle}")
+
+    if str(dut.bisr_pass_o.value) != "0":
+        problems.append(f"bisr_pass_o {dut.bisr_pass_o.value} after a boot that left group "
+                        f"{group} untested")
+    status = await env.read(r.STATUS_OFFSET)
+    want = r.STATUS_IMAGE_VALID | r.STATUS_DONE | r.STATUS_ERROR | r.STATUS_BOOT_DONE
+    if status & ~r.STATUS_GROUP_MASK != want:
+        problems.append(f"boot: STATUS 0x{status:08x}, expected 0x{want:08x} with any GROUP")
+    error = await env.read(r.ERROR_OFFSET)
+    if error & r.ERROR_CODE_MASK != r.ERR_CHAIN:
+        problems.append(f"boot: ERROR 0x{error:08x}, expected code CHAIN")
+    irq_status = await env.read(r.IRQ_STATUS_OFFSET)
+    if irq_status != r.IRQ_DONE | r.IRQ_ERROR:
+        problems.append(f"boot: IRQ_STATUS 0x{irq_status:x}, expected DONE and ERROR")
+
+    # Every other group once with the reset program, none of the broken one
+    sessions = env.mon.sessions(since=mark)
+    others = [g for g in range(rm.NUM_GROUPS) if g != group]
+    if [s.group for s in sessions] != others:
+        problems.append(f"boot: sessions of groups {[s.group for s in sessions]}, "
+                        f"expected {others}")
+    for session in sessions:
+        count = len(session_ops(MARCH_C_MINUS, 1, geometry(session.group)[0]))
+        if len(session.ops) != count or session.gaps or session.aborted:
+            problems.append(f"boot: group {session.group}: {len(session.ops)} operations, "
+                            f"{len(session.gaps)} gaps, aborted {session.aborted}")
+    no_session_of(env, mark, group, problems, "boot")
+    if watch.updated(group):
+        problems.append(f"boot: update strobe of group {group} with its return inverted")
+    for g in others:
+        for slot in range(8):
+            word = await env.win_read(8 * g + slot, 0)
+            if word != NO_FAULT << r.WIN_STATUS_SHIFT:
+                problems.append(f"boot: macro {8 * g + slot} window word 0 0x{word:08x}, "
+                                "expected NO_FAULT and no slot")
+    for slot in range(8):
+        words = [await env.win_read(8 * group + slot, k) for k in range(8)]
+        if any(words):
+            problems.append(f"boot: macro {8 * group + slot} window {[hex(w) for w in words]}, "
+                            "expected all zero")
     report(dut, problems)
 
 
