@@ -17,7 +17,7 @@ from slice_env import SliceEnv
 from test_top_abort import check_sessions, check_stray, check_windows, timed_access, write_at
 
 DATA_GROUPS = 16
-SPARE_ROW_BASE = 256
+TAG_GROUP = 16
 
 # Watchdog of every command, in cycles. The longest run here is four
 # sessions of 2,048 operations with two chain updates between them.
@@ -46,10 +46,10 @@ def stuck(row, io, mux):
     return Fault(FAULT_STUCK1, row, 4 * io + mux)
 
 
-def must_repair_word(rng, row, ios=6):
+def must_repair_word(rng, row, ios=6, group=0):
     """Stuck-at-1 cells on ``ios`` I/Os of one word of ``row``, so the row is must-repair."""
     mux = rng.randrange(4)
-    return [stuck(row, io, mux) for io in sorted(rng.sample(range(geometry(0)[1]), ios))]
+    return [stuck(row, io, mux) for io in sorted(rng.sample(range(geometry(group)[1]), ios))]
 
 
 def single_cells(rng, count):
@@ -749,15 +749,19 @@ def no_abort_marker(env, mark, problems, what):
                         "retest ran at the ABORT")
 
 
-async def retest_abort(dut, seed):
+async def retest_abort(dut, seed, tag=False):
     """ABORT inside the retest of a faulty soft repair: the retest runs to its end."""
     rng = random.Random(seed)
-    group = rng.randrange(DATA_GROUPS)
+    group = TAG_GROUP if tag else rng.randrange(DATA_GROUPS)
+    words, bits, _ = geometry(group)
+    length = len(session_ops(WRITE_READ, 1, words))
     macro = 8 * group + 3
     offset = rng.randrange(50, 1551)
     spare_mux = rng.randrange(4)
-    spare_io = rng.randrange(geometry(group)[1])
-    faults = {macro: must_repair_word(rng, 40) + [stuck(SPARE_ROW_BASE, spare_io, spare_mux)]}
+    spare_io = rng.randrange(bits)
+    spare_row = words // 4
+    faults = {macro: must_repair_word(rng, 40, group=group)
+              + [stuck(spare_row, spare_io, spare_mux)]}
     env, _, _, error = await start_bench(dut, faults=faults)
     r = env.regs
     problems = []
@@ -767,7 +771,7 @@ async def retest_abort(dut, seed):
     enable = r.IRQ_DONE
     mark = await start_run(env, 1 << group, True, enable)
     first = await next_op(env, mark, RUN_LIMIT)
-    retest = await next_op(env, first + 2048, RUN_LIMIT) if first is not None else None
+    retest = await next_op(env, first + length, RUN_LIMIT) if first is not None else None
     if retest is None:
         report(dut, problems + [f"no retest of group {group} after its session from {first}"])
     access = await abort_write(env, retest + offset, problems, "ABORT in the retest")
@@ -791,9 +795,9 @@ async def retest_abort(dut, seed):
     report(dut, problems)
 
 
-def make_retest_abort(test_name):
+def make_retest_abort(test_name, tag=False):
     async def body(dut):
-        await retest_abort(dut, test_name)
+        await retest_abort(dut, test_name, tag)
     body.__name__ = test_name
     body.__qualname__ = test_name
     body.__doc__ = "ABORT at a seeded point inside the retest of a faulty spare row"
@@ -803,6 +807,7 @@ def make_retest_abort(test_name):
 for _name in ("retest_abort_linnet", "retest_abort_siskin", "retest_abort_bunting",
               "retest_abort_warbler"):
     globals()[_name] = make_retest_abort(_name)
+retest_abort_tag_dunnock = make_retest_abort("retest_abort_tag_dunnock", tag=True)
 
 
 @cocotb.test()
