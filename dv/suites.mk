@@ -81,6 +81,11 @@ $(eval $(call suite,abort_d3,tb_slice,test_top_abort,$(SLICE) -GDepth=3))
 $(eval $(call suite,core_reset_d1,tb_slice,test_top_core_reset,$(SLICE_TB) -GDepth=1 $(TRAFFIC)))
 $(eval $(call suite,core_reset_d3,tb_slice,test_top_core_reset,$(SLICE_TB) -GDepth=3 $(TRAFFIC)))
 
+# Failed preparation, marker-only session and ABORT against retests at
+# collar depths 1 and 3
+$(eval $(call suite,sched_d1,tb_slice,test_top_sched,$(SLICE) -GDepth=1))
+$(eval $(call suite,sched_d3,tb_slice,test_top_sched,$(SLICE) -GDepth=3))
+
 # Collection and analysis on the slice
 $(eval $(call suite,collect_top,tb_slice,test_top_collect,$(SLICE) -GDepth=3))
 $(eval $(call suite,corner_d1,tb_slice,test_top_corner,$(SLICE) -GDepth=1))
