@@ -175,8 +175,10 @@ regress:
 # -----------------------------------------------------------------------------
 .PHONY: model-check
 
-# The committed phase-shifter table must be the generator's, with its checks
+# Self-checks of the reference models, and the committed phase-shifter table
+# must be the generator's
 model-check:
+	$(PYTHON) dv/model/run_model.py
 	$(PYTHON) dv/model/lbist_model.py check
 	$(PYTHON) dv/model/errlog_model.py check
 	$(PYTHON) rtl/gen/bgw_lb_pshift_gen.py --check --sv rtl/bgw_lb_pshift_pkg.sv \
