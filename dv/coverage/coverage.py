@@ -52,7 +52,7 @@ UNITS = [
 BRANCH_LINE_KINDS = {"case", "elsif"}
 
 # Built only in the slice harness, whose suites run in the slice scope alone
-SLICE_ONLY_FILES = {"bgw_top.sv", "bgw_tap.sv", "bgw_rst_sync.sv"}
+SLICE_ONLY_FILES = {"bgw_top.sv", "bgw_tap.sv", "bgw_rst_sync.sv", "bgw_rst_sync_edge.sv"}
 SLICE_ONLY_COVERS = {"bgw_cover_tap.sv", "bgw_cover_top.sv"}
 # The memory BISR's test plan cover points; the logic test subsystem's file
 # bgw_cover_lbist.sv is checked by its own report, dv/coverage/lbist_report.py

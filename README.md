@@ -65,10 +65,19 @@ request and a lookup port that gives the retired ways of a set.
 - Scheduler with back-to-back sessions, soft repair with retest, abort, and a
   boot sequence started by `boot_en_i`.
 - Abort at any point of a run, with the rules of the specification for
-  sessions in flight, prepared sessions and owed retests.
+  sessions in flight and prepared sessions. No retest is ever aborted, so
+  every soft repair is retested before `BUSY` falls, and a further `ABORT`
+  during an abort has no effect.
+- A preparation whose chain update fails starts no session, and the run
+  goes on with its other groups and ends with the error and `PASS` clear.
+- A core reset that asserts and releases at edges of `clk_i`, so that no
+  output of the block, the repair update strobe included, changes between
+  two edges.
 - APB4 slave with one wait state, every APB output from a register, `PSLVERR`
   and an interrupt, and a TAP with IDCODE, BYPASS, a register-access
-  instruction with a done bit and a status instruction.
+  instruction with a done bit and a status instruction whose capture is one
+  status word that the core held, crossed whole with a request and
+  acknowledge.
 
 The interface specification is `doc/interface.rst`, the microarchitecture is
 `doc/design.rst` with one section per unit in `doc/design/`, and the review
@@ -170,7 +179,8 @@ slice is in functional use. Its features are:
 - A 64-event log in a 1R1W RAM behind the RAM wrapper, with a 48-bit time
   base, pop and a lost-event count.
 - Sticky state under the power-on reset, and a warm reset synchronized on
-  both edges that keeps the log, counters, tracker, table and interrupt
+  both edges through three stages, whose entry strobe reads only settled
+  stages, that keeps the log, counters, tracker, table and interrupt
   status.
 - An APB4 slave with one wait state and registered outputs, an interrupt with
   eleven causes, and windows over the table and the tracker.
