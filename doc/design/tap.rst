@@ -82,13 +82,13 @@ straight from ``status_i`` and toggles the request. The test clock side loads
 ``status_ack_q``, the second or third TCK edge after the first one that
 follows the take, and the acknowledge toggles at the same edge. The core
 takes the next word at the second or third core edge after the first one
-that follows the acknowledge, which is 2 to 4 core cycles after it.
+that follows the acknowledge, more than 2 and at most 4 core cycles after it.
 
-The core half of a round trip therefore ends before the next TCK edge while
-4 core cycles are shorter than one TCK cycle, which holds for TCK at 50 MHz
+The core half of a round trip ends before the next TCK edge as long as 4
+core cycles are shorter than one TCK cycle, which holds for TCK at 50 MHz
 against the 600 MHz core clock. A round trip is then 3 or 4 TCK cycles, and
-the word is stable for more than two TCK cycles before and two core cycles
-after the edge that takes it, so only the request bit can resolve on either
+the word is stable for more than 2 TCK cycles before and 2 core cycles after
+the edge that takes it, so only the request bit can resolve on either
 side of an edge. The age bounds of the interface specification (section 8.4)
 follow from these counts. Capture-DR shows the copy loaded at one of the
 four TCK edges before it, and the word of that load was taken more than 2 and
