@@ -677,8 +677,10 @@ async def test_core_reset_mid_session(dut):
             errors.append(f"report due at cycle {key[0]} slot {key[1]} before the reset: seen {got}")
     if not any(cycle > reset_at for cycle, _ in due):
         errors.append("no report was in flight at the reset; the case lost its point")
+    # rst_ni falls in cycle reset_at + 1 and the reset takes effect at the
+    # second edge after it, so the request of cycle reset_at + 2 is the last
     for req in env.mon.reqs:
-        if req.cycle > reset_at + 1 and (req.active or req.valid or req.eos):
+        if req.cycle > reset_at + 2 and (req.active or req.valid or req.eos):
             errors.append(f"request after the reset, cycle {req.cycle}: {req}")
             break
     for rep in env.mon.reports:
