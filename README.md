@@ -398,32 +398,38 @@ platform at 1,667 ps for the core clock and 20,000 ps for TCK (`make pnr`).
 The block is about 460,000 cells, so the layout is unit by unit from one
 config and one SDC (`pnr/`). Port delays come from budgets on each link
 between units, which leaves the paths between units to `make synth-top`.
-Every unit routed with no router DRC violation and no unrouted net, met setup
-and hold at the WC and BC corners, and its routed netlist was proved equal to
-its RTL. Slacks are in picoseconds.
+Every synthesis and layout constraint file sets a clock uncertainty of 50 ps
+for setup and 20 ps for hold on the core clock and of 200 ps and 20 ps on
+TCK, drives every input through the platform's `BUFx2` cell and loads every
+output with the input pin of its receiver and 100 um of wire (17.9 fF to a
+neighbour, 18.4 fF to the first repeater of a slice-wide wire), each value
+with its reason in the SDC.
 
-| Unit | Cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | Equal to RTL |
-|---|---|---|---|---|---|---|---|
-| `bgw_march` | 1,152 | 136.6 | 79.2 | 17.0 | 216.8 | 33.2 | yes |
-| `bgw_tap` | 993 | 147.4 | 90.7 | 22.8 | 203.0 | 19.5 | yes |
-| `bgw_regs` with the shared port | 4,486 | 645.1 | 52.4 | 23.8 | 198.2 | 30.2 | yes |
-| `bgw_repair` with the image RAM macro | 5,978 | 2,222.9 | 57.0 | 24.4 | 212.6 | 19.8 | yes |
-| `bgw_collar`, data, depth 3 | 3,828 | 501.9 | 88.0 | 23.9 | 216.9 | 27.0 | yes |
-| `bgw_collar`, tag, depth 3 | 2,420 | 351.2 | 95.6 | 26.1 | 223.9 | 26.5 | yes |
-| `bgw_collect`, one of eight | 18,367 | 2,409.3 | 20.3 | 57.0 | 199.9 | 36.3 | yes |
-| `bgw_analyze`, one of eight | 46,960 | 6,237.3 | 31.7 | 48.4 | 204.9 | 29.0 | yes |
+The router gives a virtual clock one latency over both corners, so the flow's
+own report times a WC output check against the earliest register of the BC
+clock tree. The layout's final hook therefore times each corner again with
+the virtual clocks at that corner's own tree (`pnr/final.tcl`), and these
+per-corner figures are the sign-off figures below. The flow's own worst WC
+setup slack is given beside them, and it is negative on two units (see the
+known issues). Every unit routed with no router DRC violation and no
+unrouted net, met setup and hold at the WC and BC corners, and its routed
+netlist was proved equal to its RTL. Slacks are in picoseconds.
 
-The rows of `bgw_regs`, `bgw_tap` and both collars are from layouts of this
-revision (`make pnr-regs`, `pnr-tap`, `pnr-collar_data` and
-`pnr-collar_tag`), because their RTL changed after their last layout. The
-register file took the shared port module `bgw_reg_port`, the TAP's
-synchronizers gained an option without reset that the TAP does not use, and
-the collars' background function was rewritten with the same values. The
-TAP's row did not move. The rows of `bgw_repair` and `bgw_collect` are from
-their layouts after the spares handshake between collection and the repair
-unit became registered, and those of `bgw_march` and `bgw_analyze` from the
-release's run. Since those layouts, only package functions that these units
-do not call have changed.
+| Unit | Cells | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | Flow's setup WC | Equal to RTL |
+|---|---|---|---|---|---|---|---|---|
+| `bgw_march` | 1,172 | 138.7 | 68.7 | 51.2 | 167.5 | 18.5 | 30.9 | yes |
+| `bgw_tap` | 1,032 | 153.6 | 42.6 | 18.6 | 149.5 | 1.9 | 28.9 | yes |
+| `bgw_regs` with the shared port | 4,647 | 681.6 | 40.5 | 54.0 | 149.0 | 14.2 | 5.7 | yes |
+| `bgw_repair` with the image RAM macro | 6,210 | 2,246.8 | 40.4 | 47.0 | 150.9 | 10.9 | -13.8 | yes |
+| `bgw_collar`, data, depth 3 | 3,863 | 505.8 | 65.7 | 44.8 | 164.3 | 9.3 | 28.5 | yes |
+| `bgw_collar`, tag, depth 3 | 2,445 | 353.6 | 62.9 | 37.5 | 164.0 | 5.2 | 26.6 | yes |
+| `bgw_collect`, one of eight | 18,204 | 2,392.1 | 45.5 | 59.0 | 167.9 | 17.1 | 16.8 | yes |
+| `bgw_analyze`, one of eight | 48,490 | 6,348.1 | 47.8 | 46.0 | 162.4 | 10.4 | -20.7 | yes |
+
+Every row is from a layout of the RTL of this revision (`make pnr-<unit>`).
+Collection registers its bank offer and bank valid outputs, and analysis its
+result valid, which took collection from -54.2 ps and analysis from -39.3 ps
+(flow's figures) on the first layouts with these constraints.
 
 Synthesis of the whole top with the ASAP7 slow-corner RVT libraries at 600 MHz
 (`make synth-top`) gives 463,787 cells, 66,919 of them registers, and meets
@@ -473,10 +479,10 @@ from the reference model `dv/model/lbist_model.py` and the GF(2) encoder
 | Formal proofs, sequencer | `make formal-lbist` | 15 properties proved by k-induction (depth 4) at S up to 3, P up to 3, every D, K and G, Q up to 15 |
 | Formal proofs, clock controller | `make formal-lbist` | 15 properties proved (abc pdr) |
 | Line and branch coverage under Verilator | `make coverage-lbist` | 47 suites, 196 tests passed, with 105 of 105 cover points hit (the subsystem's 98 and the 7 TAP points of `bgw_cover_tap.sv`). Lines and branches are at 100% in each of the subsystem's own files, `bgw_reg_port.sv` (its later-read conditions excluded, constant in this instance), `bgw_sync.sv` (10 of 10, 2 of 2), `bgw_rst_sync.sv` (7 of 7, 2 of 2), `bgw_rst_sync_edge.sv` (3 of 3, no branch) and `bgw_tap.sv` (93 of 93, 92 of 92). `bgw_tap_core.sv` has 65 of 69 lines (94.2%) and 34 of 36 branches (94.4%). The four lines missed in `bgw_tap_core.sv` (117, 118, 125, 126) take a new request that rises while the core still performs one that a TAP reset withdrew. The register port answers a TAP access within two core cycles in this instance, and a TAP reset with a new scan takes dozens of TCK cycles, so they cannot be reached here. One full run of 689 s |
-| Synthesis at 600 MHz, ASAP7 slow corner, ideal clocks | `make synth-lbist` | 6,536 cells, 1,194 registers, 896.3 um2; slack +103.2 ps on the core clock (sequencer pattern count), +502.3 ps on the scan clock in LBIST mode (LFSR to `chain_si_o`), +7,243.6 ps on the tester clock, +1,307.3 ps on the tester scan clock, +3,904.3 ps on TCK |
-| Synthesized netlist from X: the outputs of the slice and TAP resets known from the first edge, the core's outputs from edge `r` of the core reset, and every control output in the 200 cycles after the release | `make gate-lbist-reset` | pass, 1 of 1 |
-| LBIST tests on the synthesized netlist, zero delay | `make gate-lbist-run`, and with `GATE_LBIST_MODULE` and `GATE_LBIST_TESTS` for the other test modules | 2 of 2 by default. Run once each with `GATE_LBIST_MODULE`, 74 of 74 tests of `tb_lbist`: `test_lbist_run` 15 (every test but the long chains and the boot run), `test_lbist_ctl` 23, `test_lbist_ctl_reset` 8, `test_lbist_tester` 10, `test_lbist_cov_resets` 6, `test_lbist_gaps` 8, `test_lbist_core_reset` 3 and `test_lbist_hunt` 1. The modules `test_lbist_edges`, `test_lbist_edges_tck`, `test_lbist_hunt2` and `test_lbist_mode_entry`, the long chains and the boot run were not run on the netlist |
-| Layout of the whole top at WC and BC, 1,667 ps core, 10 ns tester clock, 20 ns TCK | `make pnr-lbist` | 7,596 cells, 1,080.5 um2, setup +512.1 ps and hold +62.1 ps at WC, setup +592.1 ps and hold +18.2 ps at BC, no router DRC violation, no unrouted net, routed netlist proved equal to the RTL |
+| Synthesis at 600 MHz, ASAP7 slow corner, ideal clocks, with the clock uncertainties and port loads of every SDC | `make synth-lbist` | 6,600 cells, 1,202 registers, 904.9 um2; worst slack +102.7 ps, on the core clock (sequencer cycle count) |
+| Synthesized and routed netlists from X: the outputs of the slice and TAP resets known from the first edge, the core's outputs from edge `r` of the core reset, and every control output in the 200 cycles after the release | `make gate-lbist-reset` | pass, 1 of 1 on each netlist |
+| LBIST tests on the synthesized and on the routed netlist, zero delay | `make gate-lbist-run`, and with `GATE_LBIST_MODULE` and `GATE_LBIST_TESTS` for the other test modules | 2 of 2 by default on each netlist. Run once each with `GATE_LBIST_MODULE` on the netlist of the revision before the TAP status crossing lost its two-sample stage, 74 of 74 tests of `tb_lbist`: `test_lbist_run` 15 (every test but the long chains and the boot run), `test_lbist_ctl` 23, `test_lbist_ctl_reset` 8, `test_lbist_tester` 10, `test_lbist_cov_resets` 6, `test_lbist_gaps` 8, `test_lbist_core_reset` 3 and `test_lbist_hunt` 1. The modules `test_lbist_edges`, `test_lbist_edges_tck`, `test_lbist_hunt2`, `test_lbist_mode_entry` and `test_lbist_tap_status`, the long chains and the boot run were not run on a netlist |
+| Layout of the whole top at WC and BC, 1,667 ps core, 10 ns tester clock, 20 ns TCK, with the clock uncertainties, port drive and loads of `pnr/bgw_lbist.sdc` | `make pnr-lbist` | 7,764 cells, 1,097.4 um2, setup +407.9 ps and hold +35.4 ps at WC, setup +516.5 ps and hold +9.5 ps at BC, no router DRC violation, no unrouted net, routed netlist proved equal to the RTL |
 
 ## Measured results of the error logger
 
@@ -497,10 +503,10 @@ output in every cycle, every lookup mask and every register read included.
 | Formal proofs at 4 entries, 4 sets and 4 ways | `make formal-errlog` | per-port conservation across warm resets (k-induction, depth 2, 112 s); no duplicate tracker line and no candidate lost (abc pdr, 170 s); no duplicate table line, way cap, lookup equal to the table at its latency, one request with stable payload (abc pdr, 77 s); all unbounded, 10 of 10 covers reached |
 | Line and branch coverage under Verilator | `make coverage-errlog` | every file of the logger at 93.8% or more of lines and branches, no exclusion, 44 of 44 test-plan cover points and the 17 in the RTL hit |
 | Mutants (deliberate test bugs) | `make mutants-errlog` | 30 killed, 0 waived (`dv/mutants/mutants_errlog.tsv`), each by a test against the model |
-| Synthesis at 600 MHz, ASAP7 slow corner | `make synth-errlog` | 32,203 cells, 5,770 registers, 4,828.0 um2, the log RAM on 2 register-file macros; met with 6 ps to spare by the synthesis estimate |
-| Layout of the whole top at WC and BC, 1,667 ps | `make pnr-errlog` | 36,253 cells, 5,682.9 um2, setup +192.1 ps and hold +54.4 ps at WC, setup +609.1 ps and hold +14.1 ps at BC, no router DRC violation, no unrouted net, routed netlist proved equal to the RTL with the control rule off (see the known issues) |
-| Synthesized netlist from X: control outputs known through a power-on and a warm reset, ID read after each | `make gate-errlog` | pass |
-| Synthesized netlist, latency test of `tb_errlog` | `make gate-errlog` | 1 of 1 (update 6, request 11, lookup 2 cycles) |
+| Synthesis at 600 MHz, ASAP7 slow corner, with the clock uncertainty and port loads of `syn/bgw_errlog.sdc` | `make synth-errlog` | 32,210 cells, 5,771 registers, 4,833.1 um2, the log RAM on 2 register-file macros; met with 12 ps to spare by the synthesis estimate, and with 4 ps with its units kept apart |
+| Layout of the whole top at WC and BC, 1,667 ps, with the clock uncertainty, port drive and loads of `pnr/bgw_errlog.sdc` | `make pnr-errlog` | 36,066 cells, 5,691.3 um2, setup +184.9 ps and hold +46.1 ps at WC, setup +540.7 ps and hold +10.5 ps at BC, no router DRC violation, no unrouted net, routed netlist proved equal to the RTL with the control rule off (see the known issues) |
+| Synthesized and routed netlists from X: control outputs known through a power-on and a warm reset, ID read after each | `make gate-errlog` | pass on each netlist |
+| Synthesized and routed netlists, latency test of `tb_errlog` | `make gate-errlog` | 1 of 1 on each (update 6, request 11, lookup 2 cycles); on the synthesized netlist also `test_errlog_top` 7 of 7, `test_errlog_reset` 4 of 4 and `test_errlog_review` 8 of 8 |
 
 The synthesis, layout and gate-level rows were measured on the logger's RTL
 of this revision.
