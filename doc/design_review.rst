@@ -322,3 +322,109 @@ held. The findings are EL-1 to EL-5, and each covering test runs at
      - ``make test-errlog_review``: ``warm_reset_conservation``;
        ``make test-errlog_sat`` at a counter width of 8; the full-rate run
        over 100,000 cycles is ``make test-errlog_long``
+
+5 Findings on the laid-out design
+=================================
+
+The block was reviewed again after its layout, by reading the RTL and the
+constraints against the specification and by cases run at the ports of
+``bgw_top``. The findings are listed below. RR-1 to RR-3 were seen failing in
+simulation. RR-4 to RR-6 are clock and reset crossings that zero-delay
+simulation cannot show, so each is covered by a check that failed on the
+design before its fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - RR-1
+     - The return of group g's chain is inverted. After ``FUSE_LOAD`` ends
+       with ``CHAIN``, a ``RUN`` of group g shifts the chain twice with no
+       update strobe and then starts the session all the same. Collection
+       opens no bank for it, the merge waits for a result for ever, and
+       neither ``DONE`` nor an ``ABORT`` ends the command.
+     - High
+     - A preparation whose chain update fails starts no session. The run
+       goes on with its other groups and ends with the error and
+       ``STATUS.PASS`` clear (interface specification, section 7.2).
+     - ``make test-sched_d1``, ``test-sched_d3``: ``broken_chain_alone``,
+       ``broken_chain_mid_mask``, ``broken_chain_with_retest``,
+       ``broken_chain_then_abort``, ``broken_chain_abort_in_shift``,
+       ``broken_chain_boot``
+   * - RR-2
+     - A session with ``BG_MASK = 0`` gives ``CYCLES`` = 23,957 at
+       ``L`` = 10, the distance from the last stamp to its marker's return.
+     - Medium
+     - A marker-only session is stamped one ahead of the time base in its
+       marker's cycle, so ``CYCLES = L``.
+     - ``make test-sched_d1``, ``test-sched_d3``:
+       ``marker_only_after_reset``, ``marker_only_after_run``,
+       ``marker_only_after_core_reset``, ``marker_only_mask``
+   * - RR-3
+     - A soft repair of a must-repair row is placed in a faulty spare row,
+       and an ``ABORT`` during its retest closes the retest with the abort
+       marker. The faulty spare row stays active and untested. A second
+       ``ABORT`` during the retests after an abort drops every retest still
+       owed.
+     - High
+     - An ``ABORT`` never aborts a retest, and every further ``ABORT`` during
+       an abort has no effect, so every soft repair is retested before
+       ``BUSY`` clears (interface specification, section 6.6).
+     - ``make test-sched_d1``, ``test-sched_d3``: ``retest_abort_*``,
+       ``abort_at_retest_start``, ``second_abort_in_owed_retest``,
+       ``second_abort_after_cut``, ``abort_before_owed_retest``,
+       ``abort_with_retest_prepared``; ``make test-abort_d1``,
+       ``test-abort_d3``
+   * - RR-4
+     - The error logger's warm-reset entry strobe is decoded from the flop
+       that samples ``rst_ni``. That flop can still be resolving after the
+       edge, and the strobe drives the lost-report increment of the 48-bit
+       counters and the APB hold through paths of nearly a whole cycle, so a
+       report can be counted twice or a held pop performed twice.
+     - High
+     - The warm reset passes three stages and the strobe is decoded from the
+       second and third, which moves ``W0`` and ``W1`` one edge later (error
+       logger interface specification, section 3.2).
+     - ``make lint-sync`` on every top; ``make test-errlog_reset``,
+       ``test-errlog_hunt`` and ``test-errlog_corner`` at the moved edges
+   * - RR-5
+     - ``rst_ni`` of ``bgw_top`` falls inside the cycle in which
+       ``rep_update_o[g]`` is high. The asynchronous core reset clears the
+       strobe before the edge at which the macros load, so some macros or
+       bits take the new image and the rest the old one. The fuse program
+       request and the collars' hold also change between edges.
+     - High
+     - The core reset asserts and releases at edges of ``clk_i``, and the
+       slice's collar reset synchronizer must do the same (interface
+       specification, sections 1.2 and 3.2).
+     - ``make test-core_reset_d1``, ``test-core_reset_d3``: resets off the
+       clock grid in every strobe, fuse programming and a functional hold,
+       with an edge monitor on the outputs of the top and the collars
+   * - RR-6
+     - The TAP's status word crosses bit by bit through a two-flop
+       synchronizer, so a capture near the core edge at which ``BUSY`` falls
+       and ``DONE`` and ``PASS`` rise can load ``DONE`` without ``PASS``.
+       The logic test top's ``MODE`` can read 00 or 11 between 01 and 10.
+     - High
+     - The status crosses as one held word with a toggle request and
+       acknowledge (interface specification, section 8.4).
+     - ``make test-tap_status_tb``, ``test-lbist_tap_status``, with a
+       synchronizer model that resolves each changing bit one cycle late at
+       random
+   * - RR-7
+     - No constraint file set a clock uncertainty, an output load or an
+       input drive, so the signed-off margins allowed nothing for jitter or
+       skew between separately built units, and slice-wide outputs were
+       timed driving nothing.
+     - Medium
+     - Every synthesis and layout constraint file sets a setup and a hold
+       uncertainty on each clock, drives the inputs with the port buffer and
+       loads each output with its receiver and wire, each with its reason.
+       Collection's and analysis's valid outputs became registers.
+     - ``make synth``, ``make pnr``, ``make pnr-lbist``, ``make pnr-errlog``,
+       the equivalence and gate-level targets

@@ -226,16 +226,18 @@ The first phase runs the checks:
 
 - `make lint`: Verilator `-Wall` and slang on each shipped file list
   (`bgw_lbist.f` included) and on collection and analysis at Rs = Cs = 2,
-  and `make lint-errlog` on `bgw_errlog.f`, also at a counter width of 8;
+  `make lint-sync`, a Yosys check that the first stage of every
+  synchronizer wrapper of each top feeds only its second stage, and `make
+  lint-errlog` on `bgw_errlog.f`, also at a counter width of 8;
 - `make elab`: the synthesis tool's check for latches, loops and undriven or
   multiply driven nets, with the clock-gate wrapper of `bgw_lbist_top` as a
   black box because its latch is the gating cell's own, and `make
   elab-errlog` on the error logger;
 - the SymbiYosys proofs of `formal/` (`make formal`, `make formal-lbist` and
   `make formal-errlog`), each proof a job of its own;
-- `make model-check`: the self-checks of the logic test and error logger
-  reference models, and a check that the committed phase-shifter table is its
-  generator's output;
+- `make model-check`: the self-checks of the memory BISR run model and of
+  the logic test and error logger reference models, and a check that the
+  committed phase-shifter table is its generator's output;
 - `make encode-rate`: the compressed-mode encoding rate of random patterns.
 
 The second phase runs the simulations:
@@ -243,8 +245,11 @@ The second phase runs the simulations:
 - `make test`: every unit suite of both tops, and at each top one short test
   for every feature and every review finding (DR, SR and LR), run in CI
   suites of a few tests each on the slice and on the logic test harness. The
-  table in `dv/ci_suites.mk` names the test of each item. Each suite starts
-  from a random state drawn from its seed and is then reset;
+  table in `dv/ci_suites.mk` names the test of each item. The two TAP
+  status suites, which build each harness with a synchronizer model that
+  resolves each changing bit one cycle late at random
+  (`dv/tb/bgw_sync_metastable.sv`), run whole. Each suite starts from a
+  random state drawn from its seed and is then reset;
 - `make mutants`: the deliberate one-line test bugs of
   `dv/mutants/mutants.tsv` (memory BISR) and `dv/mutants/mutants_lbist.tsv`
   (logic test subsystem), 30 and 36 rows, every one applied to a copy of the
@@ -432,25 +437,22 @@ result valid, which took collection from -54.2 ps and analysis from -39.3 ps
 (flow's figures) on the first layouts with these constraints.
 
 Synthesis of the whole top with the ASAP7 slow-corner RVT libraries at 600 MHz
-(`make synth-top`) gives 463,787 cells, 66,919 of them registers, and meets
-1,667 ps with 4 ps to spare by the synthesis tool's estimate with wires,
-clock tree and port buffers. Its worst path runs in collection (`lookup_row_q`
-to `b_io_count_q`). This run is of the RTL of this revision, shared register
-port included.
+(`make synth-top`) gives 464,717 cells, 66,961 of them registers, and meets
+1,667 ps with 2 ps to spare by the synthesis tool's estimate with wires,
+clock tree, port buffers and the clock uncertainty. Its worst path runs in
+collection (`lookup_row_q` to `b_io_count_q`). This run is of the RTL of this
+revision.
 
-The equivalence checker and the gate-level runs give the results below. They
-were run on release 1.0's RTL and not again after the spares handshake
-changed, except the routed-netlist proofs of `bgw_collect` and `bgw_repair`,
-which their layouts after that change repeated, and those of `bgw_regs`,
-`bgw_tap` and both collars, which their layouts of this revision repeated.
+The equivalence checker and the gate-level runs give the results below, on
+the RTL of this revision.
 
 | Check | Target | Result |
 |---|---|---|
 | Routed netlist of each unit equal to its RTL | `make pnr` | 8 of 8 proved |
-| Synthesized netlist of each unit, and the top with collection and analysis as black boxes, equal to the RTL | `make equiv` | 9 of 9 proved |
+| Synthesized netlist of each unit, and the top with collection and analysis as black boxes, equal to the RTL | `make equiv` | @EQUIV@ |
 | Synthesized top from X: every control output known in reset and in each of the 200 cycles after it | `make gate-top` | pass |
-| Synthesized top on the slice, March C- on data group 5 with three faulty macros, soft repair and retest, against the reference model and the solver | `make gate-march` | pass, 45,942 cycles |
-| Synthesized data collar at depth 3 in its unit test | `make gate-collar` | 4 of 4, on the collar RTL of this revision |
+| Synthesized top on the slice, March C- on data group 5 with three faulty macros, soft repair and retest, against the reference model and the solver | `make gate-march` | pass |
+| Synthesized data collar at depth 3 in its unit test | `make gate-collar` | 4 of 4 |
 
 ## Measured results of the logic test subsystem
 
@@ -519,12 +521,19 @@ Each open point is listed with its reason.
 |---|---|
 | Coverage of the slice | `make coverage-top` (the unit suites with the slice suites `tap_tb`, `tap_reset_tb`, `repair_err_tb` and `review_d1`, whose Verilator slice model places collars on groups 0 to 4 only) stays outside CI. It was run once on the RTL of this revision, in about 38 minutes with its model build at 3 jobs, and failed: lines and branches pass, 2,474 of 2,488 lines (99.4%) and 907 of 925 branches (98.1%), every file at 91.8% or more, `bgw_tap.sv` and `bgw_tap_core.sv` included, but two cover points of the TAP and the top, `c_tap_logic_reset_pending` and `c_tap_after_tap_reset`, were not hit, so the target fails. `bgw_top.sv` has no procedural code and no points. Verilator writes separate code for each of the 136 collars (about 730 MB of C++) and ran the whole slice at below 20 cycles a second, which is why the model holds five groups and why `make coverage-slice` (every suite, collars on every group) has not been run. This was the third attempt at the slice's coverage. |
 | CI time | Both aims are met. `.ci/run` from a clean clone with an empty HOME passed in 21 min 29 s on 8 cores and in 56 min 57 s held to 2 cores, with 83 to 86 minutes of CPU time (see Running), within 30 and 90 minutes. The 2-core run was the second at that figure with the present CI. The first, 35 min 7 s and 66 CPU minutes, failed on mutant M01, whose row named a test that had failed only after earlier tests of its suite, and ran no unit coverage, because that target named the shared Verilator runtime before the include that defines it. Both were fixed, and `make coverage` with the M01 row alone then passed in 799 s on 2 cores. Other engineers' simulations shared the machine during every run, so the wall times are longer than on an idle machine. On 8 cores the analysis suite under coverage, about 8 minutes after its model's build, ends the run. Before this revision CI took 38 min 25 s and 284 CPU minutes on 8 cores. With the error logger's share (lint, elaboration and six proofs in the checks phase, 13 suites, 30 mutants and its coverage in the simulations phase) the last run on 8 cores passed in 24 min 43 s with 113 CPU minutes, with `make coverage-top` sharing the machine for part of it. The 2-core figure was not measured again with the logger's share. Scaled by CPU time from the 2-core run above it would be about 77 minutes, inside the 90 asked for and the 6,000 s limit of the simulations phase, but with less margin. |
-| Soft repair without retest after an abort | A retest already prepared or running when the first ABORT is taken is aborted, so its soft repair is not retested. Retests owed but not prepared still run before BUSY falls. The macros show `ABORTED`. A second ABORT drops the retests still owed, except one that a merge still pending at that moment queues afterwards, which then runs. The specification states both. |
 | APB transfer across a core reset | A transfer that is open when a core reset ends is performed after the reset. The specification states this. |
 | Random start state and X checks | The random start runs the design in two states, so an X inside it reads as 0 and the design's X assertions cannot fail in the RTL suites. Only the first test of a suite starts from the draw. The four-state start from X is checked on the netlist (`make gate-top`). |
 | TAP domain in slice tests without TCK | A reset takes effect at a clock edge from the random start, and slice tests that keep TCK still leave the TAP domain unreset. The core side then answers a random pending request with an error and performs nothing. |
-| Paths between units | The layout is unit by unit, so the paths between units are timed only by `make synth-top` (+4 ps by the synthesis estimate). The same netlist timed with ideal clocks before repair shows -443.5 ps in collection (`open_read_q` to `child_valid_q`). The run before the shared register port showed -494 ps in the analyzer's search node, and release 1.0's netlist -404 ps. The change was not looked into. The spares handshake is registered on both sides, so no link budget of the layout SDC crosses more than one unit, and collection's worst layout path is now its bank state to `idle_free_o` (+20.3 ps at WC). |
-| Scheduler time base | `bgw_regs` alone meets 1,667 ps by the synthesis estimate with 2 to 20 ps to spare, and misses by 26 to 117 ps with ideal clocks before repair, on the cycle-count subtraction of `bgw_sched_track` (`make synth-units`, not run again with the shared port). With the shared port the layout's own synthesis estimates +3 ps on the same path, and the unit routes with +52.4 ps (`make pnr-regs`). |
+| Paths between units | The layout is unit by unit, so the paths between units are timed only by `make synth-top`, which meets 1,667 ps with 2 ps to spare by the synthesis estimate with the clock uncertainty counted. The same netlist timed with ideal clocks before repair shows -414.1 ps in collection (`b_same_io_q` to `child_io_q`), which the estimate's repair closes. The spares handshake is registered on both sides, and collection's bank offer and bank valid and analysis's result valid leave registers, so no link budget of the layout SDC crosses more than one unit. |
+| Scheduler time base | The cycle-count subtraction of `bgw_sched_track` stays the tightest path of `bgw_regs`: its layout's synthesis estimate meets 1,667 ps with 2 ps to spare, and the unit routes with +40.5 ps at WC by the per-corner figure and +5.7 ps by the flow's own (`make pnr-regs`). |
+| Layout figures per corner | The router gives each virtual clock of the port budgets one latency over both corners, so the flow's own report captures a WC output check at the earliest register of the BC clock tree (on `bgw_analyze` 119 ps against 210 to 244 ps at WC). For the memory BISR's units, `pnr/final.tcl` times each corner with the virtual clocks at that corner's own tree, and those are the sign-off figures. By the flow's own figures two units miss WC setup: `bgw_analyze` by 20.7 ps at `result_o`, which leaves registers, and `bgw_repair` by 13.8 ps at `spares_valid_o`, whose eight equal registers synthesis joins into one behind a buffer. A synthesis setting that keeps the copies apart was not tried. The logic test and error logger tops keep the flow's figures, which meet. |
+| Constraint assumptions | The specification gives no wire lengths, so every output is loaded with its receiver's input pin and 100 um of wire (17.9 or 18.4 fF). The 50 ps setup uncertainty of the core clock is taken at both ends of every link between units, which costs each link 100 ps against a flat analysis. Hold margins at the BC corner after the 20 ps hold uncertainty are thin: +1.9 ps in `bgw_tap`, +5.2 ps in the tag collar, +9.5 ps in `bgw_lbist_top` and +10.5 ps in `bgw_errlog_top`. |
+| Core reset needs the clock | The core reset of `bgw_top` passes both edges of `rst_ni` through two flops of `clk_i` (`bgw_rst_sync_edge`), so it takes effect only once `clk_i` has run two edges with `rst_ni` low, and every reset action comes at edge `r` (specification, section 3.2). Before that the core state is whatever it powered up in. The collars take their reset from a synchronizer of the slice, which must also assert at clock edges (section 1.2); `tb_slice` models it with two flops. The harness holds both resets in effect at power-on for three edges, and `make gate-top` starts the netlist from X. |
+| CHAIN error in a merge | A merge whose chain update fails leaves the group's new spares in the repair image but not in the macros, queues no retest and leaves the chain out of step (specification, sections 6.4 and 7.2). `STATUS.PASS` does not count this, so a run, and a boot, can end with `PASS` set and `ERROR.CODE = CHAIN` while the group's new repairs are not active. Found by reading. No test places a CHAIN error in a merge's own update. |
+| Scheduler cases placed only in the unit suite | The abort marker of a session that waits in the engine behind a running retest, sent in the cycle after the retest's last operation (specification, section 6.6), is placed by `make test-regs_unit` (cover point `c_abort_behind_retest`, hit once) and by no slice test. Runs with repair over more than two groups are not placed against the run model, whose group order would be ambiguous there. |
+| TAP status crossing | The status word crosses whole only if every bit of `status_i` leaves a register of `clk_i` whose reset is taken at an edge, as in both tops. No assertion or lint rule checks that. The status tests (`make test-tap_status_tb`, `test-lbist_tap_status`) check each capture against the set of words that the age bounds of section 8.4 allow, with TCK at 12 core cycles only, and did not fail on a variant whose word was two core cycles older, so an error of that size would not be seen. The end of a boot sequence is not polled. |
+| TAP register access and slow TCK | The core side of the register-access handshake waits 64 core cycles before it arms for a new request, which holds for TCK down to a twentieth of the core clock (`doc/design/tap.rst`, section 2). A slower TCK is not supported. |
+| Synchronizer structure check | `make lint-sync` checks that the first stage of every synchronizer wrapper feeds only its second stage. It finds the wrappers and stages by name (`bgw_*sync*`, `meta_q`, `sync_q`), so a synchronizer written outside a wrapper is not seen, and it reads the design with an option of the synthesis reader that Yosys marks experimental. |
 | Formal size | The proofs run at Rs = Cs = 2 with collection's inputs cut to 4-bit rows and 3-bit I/Os. The analyzer's optimality, the alignment of reports to operations and a reset after the first cycle are left to simulation. |
 | Gate level | The gate-level run covers one data group. The tag group, TAP access beyond the reset check, fuse programming, boot and abort were not run on the netlist. The long run is driven from a script, because the simulator with cocotb ran the netlist at about 1.4 cycles a second. The whole top netlist is not proved equal as one piece: each unit is, and the top with collection and analysis as black boxes. |
 | Functional traffic | The traffic runs only in the `func` suites, because it made the other slice suites 40 to 70% slower. Macros with injected faults get no traffic. |
@@ -534,7 +543,7 @@ Each open point is listed with its reason.
 | Abort during fuse commands | An ABORT during FUSE_LOAD or FUSE_PROGRAM takes effect when the command ends, because the repair unit has no abort input. The specification states this. |
 | Mutant waiver | M26 survives and is waived as equivalent, proved with eqy (`make prove-m26`). |
 | No boundary scan | The TAP has no boundary-scan register; EXTEST and SAMPLE select BYPASS. |
-| Logic test: synthesis estimate of the tester clock | `make synth-lbist` reports the tester clock missed by 295 ps by its layout estimate, on the port-to-port path from `chain_so_i` to `tester_so_o`. The estimate keeps one start time for each input port, and `chain_so_i` carries input delays of both scan clocks, so it pairs a core scan clock launch with the tester clock's strobe, which the asynchronous clock groups of `syn/bgw_lbist.sdc` exclude. No true form of the constraints changed the figure (`tools/README.rst` lists the variants tried). The synthesis timer gives +7,243.6 ps on the path and the layout +6,871.5 ps at WC (`make pnr-lbist`). The figure stays a miss of the estimate after the attempts that `tools/README.rst` lists. |
+| Logic test: synthesis estimate of the tester clock | `make synth-lbist` reports the tester clock missed by 300 ps by its layout estimate, on the port-to-port path from `chain_so_i` to `tester_so_o`. The estimate keeps one start time for each input port, and `chain_so_i` carries input delays of both scan clocks, so it pairs a core scan clock launch with the tester clock's strobe, which the asynchronous clock groups of `syn/bgw_lbist.sdc` exclude. No true form of the constraints changed the figure (`tools/README.rst` lists the variants tried). On the revision before the TAP status change, with the same constraints, the synthesis timer gave +7,014.8 ps on the path and the layout +6,662.3 ps at WC (`make pnr-lbist`). The figure stays a miss of the estimate after the attempts that `tools/README.rst` lists. |
 | Logic test: slice reset at the scan units | The scan units take their mode from a register of its own that carries the slice-reset mask (`doc/lbist_design.rst`, section 2.4). The mask needs the first stage of the clock controller's slice-reset synchronizer, which the register file copies, so a slice reset that falls inside the setup window of a core edge can reach the scan units one edge apart from the core side. |
 | Logic test: clock gate in the equivalence proof | The routed netlist of `bgw_lbist_top` is proved equal to an RTL that reads the gating-cell binding in place of the clock-gate wrapper, because the checker found no partner for the wrapper's latch. The latch model is therefore not compared with the cell, and with three clocks the check leaves glitches and clock crossings unchecked. |
 | Logic test: encoding bound | The 99% encoding figure holds for care bits placed at random over chains of the pattern's length from a length of 24 on (LR-6, LR-7). With unequal chain lengths or shorter patterns the tester's pattern generation must keep to the bound that the specification states, section 7. `make encode-rate` measures lengths of 32 and 1,024 only. |
@@ -548,8 +557,8 @@ Each open point is listed with its reason.
 | Logic test: coverage runs | The coverage models start from zero, not from a random state. |
 | Logic test: mutant draw | The first 30 rows, drawn with shuf, fell in the register file, sequencer and clock controller only. Six more rows (M31 to M36) were drawn three from each of `bgw_lb_decomp` and `bgw_lb_compact` (`python3 dv/mutants/mutants.py --table lbist draw --seed lbist-draw-2 --units lb_decomp lb_compact --per-unit 3`), one control line and five data lines, because the two units hold only two control lines. All six are killed, but M34 changes a line that feeds only an assertion of `bgw_lb_compact`, so its kill shows the assertion and not a data check. M10's line moved into `bgw_reg_port.sv` with the shared port and its row followed it. The rest of `bgw_reg_port.sv` is in no mutant unit. |
 | Logic test: timing figures not specified | The specification gives no figure for the slice's wires or the tester's strobe. The SDCs assume 500 ps and 50 ps on the chain ports and a strobe 2 ns before the tester clock's rising edge. |
-| Error logger: routed-netlist proof | `make pnr-errlog` proves the routed netlist equal to the RTL only with the checker's control rule off. With the rule on, the checker gives no answer, because it finds no partner of its own for the last register of each reset synchronizer, which drive the clears. Five variants were tried (`tools/README.rst`), and the target still runs the check with the rule on and prints its verdict. Glitches on the reset clears are therefore not checked. |
-| Error logger: timing margins | The synthesis estimate meets 1,667 ps with 6 ps to spare (`make synth-errlog`), on the ingress counters, and the same run before repair with ideal clocks shows -257 ps on the retire unit's stale-acknowledge count from `retire_ack_tag_i`. The layout meets setup with +192.1 ps, and hold at BC with only +14.1 ps (`make pnr-errlog`). The specification gives no port budgets, so the SDCs assume 50 ps minimum on every port, 800 ps maximum on the report and lookup inputs, 500 ps on APB and the acknowledge and on every output. The router gives the virtual clock one latency over both corners, so port paths are timed somewhat pessimistically. |
+| Error logger: routed-netlist proof | `make pnr-errlog` proves the routed netlist equal to the RTL only with the checker's control rule off. With the rule on, the checker gives no answer, because it finds no partner of its own for the last register of the power-on reset synchronizer (`u_por_sync.sync_q`), which drives the clears. It stops there, so it is not known whether the warm reset's last stage would pass. Five variants were tried (`tools/README.rst`), and the target still runs the check with the rule on and prints its verdict. Glitches on the reset clears are therefore not checked. |
+| Error logger: timing margins | The synthesis estimate meets 1,667 ps with 12 ps to spare, and with 4 ps with its units kept apart (`make synth-errlog`), on the ingress counters and the tracker, and the same run before repair with ideal clocks shows -149 ps on the retire unit's elapsed-time count. The layout meets setup with +184.9 ps, and hold at BC with +10.5 ps (`make pnr-errlog`), after the clock uncertainties. The specification gives no port budgets, so the SDCs assume 50 ps minimum on every port, 800 ps maximum on the report and lookup inputs, 500 ps on APB and the acknowledge and on every output. The router gives the virtual clock one latency over both corners, and this top keeps the flow's figures, so its port paths are timed somewhat pessimistically. |
 | Error logger: formal sizes | The proofs (`make formal-errlog`) run unit by unit at four entries, four sets and four ways, with a counter width of 8 and the reports taken bounded below saturation. The contracts between the units are each proved by another proof. Nothing is proved at the product sizes, where the same properties run as concurrent assertions bound into every top-level suite (`dv/tb/bgw_el_props.sv`). The log and the register file are not proved, a power-on reset after the first cycle is not covered, and candidate order and the delay before a pending entry is offered are not proved. |
 | Error logger: gate level | `make gate-errlog` runs the reset check from X and one top-level test (`latency_figures`) on the synthesized and on the routed netlist. The other suites were not run on a netlist. The log's register-file macros run on a behavioural model of this project's (`dv/tb/fakeregfile_64x64.sv`). |
 | Error logger: coverage models | The Verilator coverage models leave out the invariants of `dv/tb/bgw_el_props.sv`, because Verilator misreads the local variable of the lookup property and fails it in almost every cycle. The simulator runs of every suite check them. The cover points of a replaced parked entry and of an untracked report not logged again are reached only by the random walks, the second twice, and the `TIME_HI` test of `errlog_cov` writes the time base inside the design to reach the carry into bit 32. |
