@@ -449,7 +449,7 @@ the RTL of this revision.
 | Check | Target | Result |
 |---|---|---|
 | Routed netlist of each unit equal to its RTL | `make pnr` | 8 of 8 proved |
-| Synthesized netlist of each unit, and the top with collection and analysis as black boxes, equal to the RTL | `make equiv` | @EQUIV@ |
+| Synthesized netlist of each unit, and the top with collection and analysis as black boxes, equal to the RTL | `make equiv` | 9 of 9 proved |
 | Synthesized top from X: every control output known in reset and in each of the 200 cycles after it | `make gate-top` | pass |
 | Synthesized top on the slice, March C- on data group 5 with three faulty macros, soft repair and retest, against the reference model and the solver | `make gate-march` | pass |
 | Synthesized data collar at depth 3 in its unit test | `make gate-collar` | 4 of 4 |
