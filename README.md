@@ -298,40 +298,52 @@ and after they took the shared port, proved equal).
 
 The memory BISR block was released as 1.0 and has since gained a registered
 spares handshake between collection and the repair unit, and its register file
-now takes its APB and TAP access through the port module it shares with the
-logic test subsystem, proved equal to its earlier revision. This revision is
-release 1.0 of the logic test subsystem. Every feature of both lists above is
-in the RTL and tested at its top level. The measured results follow, each with
-the make target that measured it, and the known issues close the page. No test
-shows a data corruption or a hang. The checks that were not run, or ran only
-in part, are stated in the known issues.
+takes its APB and TAP access through the port module it shares with the logic
+test subsystem. The logic test subsystem and the error logger were released
+as 1.0 in the revision before this one. This revision repairs the faults of
+the review of the laid-out design (RR-1 to RR-7 in `doc/design_review.rst`)
+in all three tops:
 
-Every figure in the logic test subsystem's table of results was measured on
-the RTL of its release 1.0. Its misses are described in the known issues whose
-names begin with "Logic test", and are these:
+- the scheduler starts no session after a failed preparation, gives
+  `CYCLES = L` for a session without operations, and never aborts a retest;
+- the core reset of `bgw_top` asserts and releases at edges of `clk_i`;
+- the TAP's status word crosses whole, in both tops that build the TAP;
+- the error logger's warm-reset entry strobe reads only settled stages, so
+  `W0` and `W1` are one edge later;
+- every synthesis and layout constraint file carries clock uncertainties, port
+  drive and output loads, and every top was synthesized, laid out, proved
+  equal and run at gate level again on this RTL.
 
-- the tester clock, missed by 295 ps by the synthesis estimate on a path that
+Every feature of the lists above is in the RTL and tested at its top level.
+The measured results follow, each with the make target that measured it, and
+the known issues close the page. No test shows a data corruption or a hang.
+The checks that were not run, or ran only in part, are stated in the known
+issues. @REGRESS@
+
+The logic test subsystem's RTL differs from its release 1.0 only in the TAP's
+status crossing. Its synthesis, layout, equivalence, gate-level reset and
+LBIST runs were repeated on this revision. The other rows of its table of
+results are from its release 1.0 and were not measured again, apart from the
+suites of `make regress`. Its misses are described in the known issues
+whose names begin with "Logic test", and are these:
+
+- the tester clock, missed by 300 ps by the synthesis estimate on a path that
   the clock groups exclude and that the layout meets;
 - four lines and two branches of `bgw_tap_core.sv` that this instance cannot
   reach;
-- the clock controller's edge rules, checked on the RTL only, and four test
-  modules, the long chains and the boot run, not run on the netlist;
+- the clock controller's edge rules, checked on the RTL only, and five test
+  modules, the long chains and the boot run, not run on a netlist;
 - a TAP reset in the setup window of the hand-over edge, stated and not
   simulated, and the core's view of a take, argued and not asserted;
 - the encoding rate, measured at shift lengths of 32 and 1,024 only;
 - a tester pulse that can be cut when `test_clk_i` runs against the tester
-  protocol in a core reset or as a tester mode is left;
-- `make regress`, not run as one command on this revision. Its logic test
-  suites were run on this RTL. Its memory BISR suites passed in the
-  `make regress` recorded below, on an RTL whose memory BISR files differ from
-  these only by a deleted package function that no module called. The error
-  logger's suites were not run.
+  protocol in a core reset or as a tester mode is left.
 
-This revision is also release 1.0 of the error logger `bgw_errlog_top`. Every
-unit is in the RTL and tested at its top, and every figure of its table of
-results was measured on the RTL of this revision, the long conservation run
-included. Its misses are described in the known issues whose names begin with
-"Error logger", and are these:
+Every figure of the error logger's table of results that depends on its RTL
+was measured on the RTL of this revision, apart from the formal proofs'
+solver times and the coverage figures, which are those of its release 1.0
+and are checked again by every CI run. Its misses are described in the known
+issues whose names begin with "Error logger", and are these:
 
 - the routed netlist proved equal to the RTL only with the equivalence
   checker's control rule off, which leaves glitches on the reset clears
@@ -339,7 +351,9 @@ included. Its misses are described in the known issues whose names begin with
 - the formal proofs, run unit by unit at four entries, four sets and four
   ways, with the product sizes checked by the same properties in simulation
   only;
-- one top-level test, and the reset check from X, on the netlist.
+- on a netlist, only the reset check from X and the test modules
+  `test_errlog_top`, `test_errlog_reset` and `test_errlog_review` (on the
+  routed netlist the reset check and the latency test alone).
 
 ## Measured results
 
@@ -549,7 +563,7 @@ Each open point is listed with its reason.
 | Logic test: encoding bound | The 99% encoding figure holds for care bits placed at random over chains of the pattern's length from a length of 24 on (LR-6, LR-7). With unequal chain lengths or shorter patterns the tester's pattern generation must keep to the bound that the specification states, section 7. `make encode-rate` measures lengths of 32 and 1,024 only. |
 | Logic test: tester clock in a core reset | The core reset turns the tester gate's enable off at an edge of `clk_i`, which is not synchronized to `test_clk_i`, so the tester protocol (specification, section 7) keeps `test_clk_i` without a rising edge while `rst_ni` is low in a tester mode, and `rst_ni` low for at least four `clk_i` edges. The edge monitor of `tb_lbist` checks the rule and the tester driver keeps it. A tester that raises `test_clk_i` in a core reset can cut a pulse. The other choice, an enable synchronized into the tester clock, would take tester clock edges before the first shift of every mode entry and hand-back. |
 | Logic test: core reset needs the clock | The core reset of `bgw_lbist_top` passes both edges of `rst_ni` through two flops of `clk_i` (`bgw_rst_sync_edge`), so it takes effect only once `clk_i` has run two edges with `rst_ni` low, and every reset action comes two edges after the pin (specification, section 3.2). Before that the core state is whatever it powered up in; the slice reset alone keeps the slice on its functional clock. The harness `tb_lbist` therefore holds the core reset in effect at power-on for three edges. The synthesized netlist, which starts from X, shows unknown core outputs up to edge `r`, and `make gate-lbist-reset` checks them from there. |
-| Logic test: gate level | The gate-level runs leave out the power-on hold of the core reset and the edge monitor of `tb_lbist`, because both reach signals inside the RTL hierarchy that the netlist does not keep. On the netlist only the clock monitor of `scan_clk_o` counts errors, so the edge rules of the clock controller are checked on the RTL alone. Four test modules, the long chains and the boot run were not run on the netlist (see the results table). |
+| Logic test: gate level | The gate-level runs leave out the power-on hold of the core reset and the edge monitor of `tb_lbist`, because both reach signals inside the RTL hierarchy that the netlist does not keep. On the netlist only the clock monitor of `scan_clk_o` counts errors, so the edge rules of the clock controller are checked on the RTL alone. Five test modules, the long chains and the boot run were not run on a netlist, and the other modules were run on the netlist of the revision before the TAP status change (see the results table). |
 | Logic test: TAP reset in the setup window | A TAP reset inside the setup window of the first core edge after an access's issuing TCK edge may withdraw the access or leave it to be performed (specification, section 6.6). Zero-delay simulation has no such window, and `lbist_edges_tck_tap` refuses a placement on that edge, so this case is stated and not simulated. |
 | Logic test: elaboration warnings | The elaboration check warns (SV-258) that the registers that drive the clock-gate enables and the multiplexer select clock blocks that read registers of the same edge. The gate's latch holds its enable through the high phase, and the LBIST suites check the schedule edge by edge; the hold of these paths depends on the clock tree. |
 | Logic test: the core's view of a take | The synchronizer that gives the core `test_mode_o` also delays its rise by two edges. No run can see it, because the earliest `START` after a take is taken at `e0+4` (an `ABORT` performed at `e0`), but this is argued and not asserted. |
@@ -560,7 +574,7 @@ Each open point is listed with its reason.
 | Error logger: routed-netlist proof | `make pnr-errlog` proves the routed netlist equal to the RTL only with the checker's control rule off. With the rule on, the checker gives no answer, because it finds no partner of its own for the last register of the power-on reset synchronizer (`u_por_sync.sync_q`), which drives the clears. It stops there, so it is not known whether the warm reset's last stage would pass. Five variants were tried (`tools/README.rst`), and the target still runs the check with the rule on and prints its verdict. Glitches on the reset clears are therefore not checked. |
 | Error logger: timing margins | The synthesis estimate meets 1,667 ps with 12 ps to spare, and with 4 ps with its units kept apart (`make synth-errlog`), on the ingress counters and the tracker, and the same run before repair with ideal clocks shows -149 ps on the retire unit's elapsed-time count. The layout meets setup with +184.9 ps, and hold at BC with +10.5 ps (`make pnr-errlog`), after the clock uncertainties. The specification gives no port budgets, so the SDCs assume 50 ps minimum on every port, 800 ps maximum on the report and lookup inputs, 500 ps on APB and the acknowledge and on every output. The router gives the virtual clock one latency over both corners, and this top keeps the flow's figures, so its port paths are timed somewhat pessimistically. |
 | Error logger: formal sizes | The proofs (`make formal-errlog`) run unit by unit at four entries, four sets and four ways, with a counter width of 8 and the reports taken bounded below saturation. The contracts between the units are each proved by another proof. Nothing is proved at the product sizes, where the same properties run as concurrent assertions bound into every top-level suite (`dv/tb/bgw_el_props.sv`). The log and the register file are not proved, a power-on reset after the first cycle is not covered, and candidate order and the delay before a pending entry is offered are not proved. |
-| Error logger: gate level | `make gate-errlog` runs the reset check from X and one top-level test (`latency_figures`) on the synthesized and on the routed netlist. The other suites were not run on a netlist. The log's register-file macros run on a behavioural model of this project's (`dv/tb/fakeregfile_64x64.sv`). |
+| Error logger: gate level | `make gate-errlog` runs the reset check from X and one top-level test (`latency_figures`) on the synthesized and on the routed netlist. The modules `test_errlog_top`, `test_errlog_reset` and `test_errlog_review` were also run once on the synthesized netlist (`GATE_ERRLOG_MODULE`). The other suites were not run on a netlist. The log's register-file macros run on a behavioural model of this project's (`dv/tb/fakeregfile_64x64.sv`). |
 | Error logger: coverage models | The Verilator coverage models leave out the invariants of `dv/tb/bgw_el_props.sv`, because Verilator misreads the local variable of the lookup property and fails it in almost every cycle. The simulator runs of every suite check them. The cover points of a replaced parked entry and of an untracked report not logged again are reached only by the random walks, the second twice, and the `TIME_HI` test of `errlog_cov` writes the time base inside the design to reach the carry into bit 32. |
 | Error logger: limits not reached | The 32-bit limits of `UNTRACKED`, `STALE_ACKS` and `LOST_EVENTS`, and leak periods that need `LEAK_PERIOD_HI`, are not reached in simulation. `UNTRACKED` saturation is tested in the tracker's unit suite by presetting its register. |
 | Error logger: one reading of the specification | The reference model and most top-level tests were written by one verifier from one reading of the specification, so a pass shows that the design agrees with that reading. A second verifier's suite (`make test-errlog_hunt`) found two cases the specification had not decided, a candidate arriving at a busy insert stage and a command result inside a warm reset, which the specification now decides as the design does. The tests keep off a leak tick at the warm reset's first edge, resets driven away from the falling clock edge and an APB transfer in flight when `por_ni` falls. |
