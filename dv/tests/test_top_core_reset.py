@@ -18,6 +18,7 @@ the cycle in which the pin fell.
 Offsets are drawn from ``COCOTB_RANDOM_SEED`` and logged with each case.
 """
 
+import os
 import random
 
 import cocotb
@@ -38,6 +39,7 @@ LOW_EDGES = 4
 RELEASE_PS = 100
 CHAIN_SHIFTS = 2 * rm.CHAIN_W
 TIMEOUT = 200_000
+SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 
 # Cycles before the strobe cycle in which rst_ni falls, and whether the
 # macros then end with the new image: the strobe is given whole when its
@@ -49,8 +51,8 @@ TAKES_NEW = {0: True, 1: True, 2: False}
 # -----------------------------------------------------------------------------
 # Helpers
 # -----------------------------------------------------------------------------
-def rng_of(env, salt):
-    return random.Random(env.seed * 6151 + salt)
+def rng_of(salt):
+    return random.Random(SEED * 6151 + salt)
 
 
 def sub_cycle(rng):
@@ -279,7 +281,7 @@ async def reset_in_load_strobe(dut):
     bench = Bench(dut)
     await bench.start()
     env = bench.env
-    rng = rng_of(env, 1)
+    rng = rng_of(1)
     for index, before in enumerate(STROBE_PLACEMENTS):
         group = rng.randrange(2)
         offset = sub_cycle(rng)
@@ -306,7 +308,7 @@ async def reset_in_prepare_strobe(dut):
     bench = Bench(dut)
     await bench.start()
     env = bench.env
-    rng = rng_of(env, 2)
+    rng = rng_of(2)
     for index, before in enumerate(STROBE_PLACEMENTS):
         group = rng.randrange(2)
         offset = sub_cycle(rng)
@@ -353,7 +355,7 @@ async def reset_in_merge_strobe(dut):
     bench = Bench(dut)
     await bench.start()
     env = bench.env
-    rng = rng_of(env, 3)
+    rng = rng_of(3)
     for index, before in enumerate(STROBE_PLACEMENTS):
         group = rng.randrange(2)
         macro = group * rm.NUM_SLOTS + rng.randrange(rm.NUM_SLOTS)
@@ -407,7 +409,7 @@ async def reset_in_fuse_program(dut):
     bench = Bench(dut)
     await bench.start()
     env = bench.env
-    rng = rng_of(env, 4)
+    rng = rng_of(4)
     for index in range(3):
         group = rng.randrange(2)
         macro = group * rm.NUM_SLOTS + rng.randrange(rm.NUM_SLOTS)
@@ -458,7 +460,7 @@ async def reset_under_functional_hold(dut):
     await bench.start()
     env = bench.env
     assert int(dut.func_traffic_o.value), "run with +func_traffic=1"
-    rng = rng_of(env, 5)
+    rng = rng_of(5)
     for index in range(3):
         group = rng.randrange(2)
         delay = rng.randrange(400)
