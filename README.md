@@ -543,6 +543,7 @@ Each open point is listed with its reason.
 | Layout figures per corner | The router gives each virtual clock of the port budgets one latency over both corners, so the flow's own report captures a WC output check at the earliest register of the BC clock tree (on `bgw_analyze` 119 ps against 210 to 244 ps at WC). For the memory BISR's units, `pnr/final.tcl` times each corner with the virtual clocks at that corner's own tree, and those are the sign-off figures. By the flow's own figures two units miss WC setup: `bgw_analyze` by 20.7 ps at `result_o`, which leaves registers, and `bgw_repair` by 13.8 ps at `spares_valid_o`, whose eight equal registers synthesis joins into one behind a buffer. A synthesis setting that keeps the copies apart was not tried. The logic test and error logger tops keep the flow's figures, which meet. |
 | Constraint assumptions | The specification gives no wire lengths, so every output is loaded with its receiver's input pin and 100 um of wire (17.9 or 18.4 fF). The 50 ps setup uncertainty of the core clock is taken at both ends of every link between units, which costs each link 100 ps against a flat analysis. Hold margins at the BC corner after the 20 ps hold uncertainty are thin: +1.9 ps in `bgw_tap`, +5.2 ps in the tag collar, +9.5 ps in `bgw_lbist_top` and +10.5 ps in `bgw_errlog_top`. |
 | Core reset needs the clock | The core reset of `bgw_top` passes both edges of `rst_ni` through two flops of `clk_i` (`bgw_rst_sync_edge`), so it takes effect only once `clk_i` has run two edges with `rst_ni` low, and every reset action comes at edge `r` (specification, section 3.2). Before that the core state is whatever it powered up in. The collars take their reset from a synchronizer of the slice, which must also assert at clock edges (section 1.2); `tb_slice` models it with two flops. The harness holds both resets in effect at power-on for three edges, and `make gate-top` starts the netlist from X. |
+| Core reset at its edge | An output that edge `r` of the core reset sets itself (`rep_update_o`, `fuse_pg_req_o`, a collar's memory port) is cleared just after that edge, a pulse as long as the reset tree's delay. No edge samples it (specification, section 3.2), but a receiver that acts on the level would see it. The reset taking the third edge when the fall meets the first edge's setup time, and a collar reset one edge apart from the core's, are stated and not simulated. The fuse model is reset by the `rst_ni` pin, so a program request dropped before its acknowledge is not seen by a fuse array outside the reset. The edge monitor of `make test-core_reset_d1` and `test-core_reset_d3` accepts a change only in the time step of a clock edge, so it runs on the RTL and on zero-delay netlists only. |
 | CHAIN error in a merge | A merge whose chain update fails leaves the group's new spares in the repair image but not in the macros, queues no retest and leaves the chain out of step (specification, sections 6.4 and 7.2). `STATUS.PASS` does not count this, so a run, and a boot, can end with `PASS` set and `ERROR.CODE = CHAIN` while the group's new repairs are not active. Found by reading. No test places a CHAIN error in a merge's own update. |
 | Scheduler cases placed only in the unit suite | The abort marker of a session that waits in the engine behind a running retest, sent in the cycle after the retest's last operation (specification, section 6.6), is placed by `make test-regs_unit` (cover point `c_abort_behind_retest`, hit once) and by no slice test. Runs with repair over more than two groups are not placed against the run model, whose group order would be ambiguous there. |
 | TAP status crossing | The status word crosses whole only if every bit of `status_i` leaves a register of `clk_i` whose reset is taken at an edge, as in both tops. No assertion or lint rule checks that. The status tests (`make test-tap_status_tb`, `test-lbist_tap_status`) check each capture against the set of words that the age bounds of section 8.4 allow, with TCK at 12 core cycles only, and did not fail on a variant whose word was two core cycles older, so an error of that size would not be seen. The end of a boot sequence is not polled. |
