@@ -318,7 +318,8 @@ Every feature of the lists above is in the RTL and tested at its top level.
 The measured results follow, each with the make target that measured it, and
 the known issues close the page. No test shows a data corruption or a hang.
 The checks that were not run, or ran only in part, are stated in the known
-issues. @REGRESS@
+issues. One `make regress` of this revision ran every suite of the three
+tops, 598 tests, with none failing.
 
 The logic test subsystem's RTL differs from its release 1.0 only in the TAP's
 status crossing. Its synthesis, layout, equivalence, gate-level reset and
@@ -362,7 +363,7 @@ The test suites give the figures below, on the RTL of this revision.
 | Figure | Target | Result |
 |---|---|---|
 | Tests of CI, memory BISR and logic test subsystem | `make test` (`dv/ci_suites.mk`) | 235 passed, 0 failed, 39 suites, in the CI run with the error logger; before the logic test suites of the core reset, the tester entry and the decided gaps joined, 223 passed, 0 failed, 35 suites: the 24 unit suites of both tops (194 tests) and 11 CI suites, 14 tests on the slice and 15 on the logic test harness |
-| Tests of the memory BISR | `make regress` (suites of `dv/suites.mk`) | 238 passed, 0 failed, 36 suites, in one `make regress` of this revision (419 tests of both tops in 1 h 26 min 33 s on 4 cores shared with other runs, 173 CPU minutes) |
+| Tests of the memory BISR | `make regress` (suites of `dv/suites.mk`) | 307 passed, 0 failed, 40 suites, in one `make regress` of this revision (598 tests of the three tops, 102 suites and the long conservation run, in 33 min 40 s on 6 jobs, 171 CPU minutes) |
 | March C- cycles, data group | `make test-slice_d1`, `test-slice_d3` | 10,247 at depth 1, 10,251 at depth 3 (10 x 1,024 + L) |
 | March C- cycles, tag group | `make test-slice_d1`, `test-slice_d3` | 20,487 at depth 1, 20,491 at depth 3 (10 x 2,048 + L) |
 | 14N and programmed algorithms | `make test-slice_d1`, `test-slice_d3` | CYCLES equal to ops + L on the data and the tag group |
@@ -373,7 +374,10 @@ The test suites give the figures below, on the RTL of this revision.
 | Last compare to repair applied, first DR-1 map | `make test-corner_d1`, `test-corner_d3` | 88 cycles at depths 1 and 3 (budget 160) |
 | Both DR-1 maps | `make test-analyze` | optimal 8-spare repair, search finished |
 | Search stopped at a cap of 12 cycles, 400 maps, seed 1 | `make test-analyze_cap` | 148 capped (17 with a repair, 131 irreparable), every repair sound by the exhaustive solver |
-| Abort placements against the run model | `make test-abort_d1`, `test-abort_d3` | 26 at each depth, all pass |
+| Abort placements against the run model | `make test-abort_d1`, `test-abort_d3` | 26 at each depth, all pass, with every retest run whole |
+| Failed preparation, marker-only sessions and ABORT against retests (RR-1 to RR-3) | `make test-sched_d1`, `test-sched_d3` | 20 of 20 at each depth; on the RTL before the repairs 13 of 14 tests of the first version of the suite failed at each depth (hangs caught by the cycle watchdog, `CYCLES` of 2,564 to 23,002 at `L` = 7, retests cut or dropped) |
+| Core resets off the clock grid in update strobes, fuse programming and a functional hold, with the edge monitor (RR-5) | `make test-core_reset_d1`, `test-core_reset_d3` | 5 of 5 at each depth, no monitor error; on the RTL before the repair all 5 tests failed at depth 1 with outputs changing between edges |
+| TAP status polled through every run end and `MODE` change, with the metastable synchronizer model (RR-6) | `make test-tap_status_tb`, `test-lbist_tap_status` | 1 of 1 in each suite (36 and 42 run ends, 42 `MODE` changes) on seeds 1 to 3; with the bit-by-bit synchronizer 5 and 6 bad captures at seed 1 (`DONE` without `PASS`, `MODE` 00 or 11) |
 | Functional reads checked under traffic | `make test-func_d1`, `test-func_d3` and their `_repair` suites | 1.1 to 2.5 million a test, no mismatch, hold window exact on all 136 macros |
 | Mutants (deliberate test bugs) of the memory BISR | `make mutants-bisr` | 29 killed, 1 waived as equivalent with its proof (`dv/mutants/mutants.tsv`), each row against the shortest test that kills it, in the CI run of this revision |
 | CI run from a clean clone with an empty HOME | `.ci/run` | passed in 21 min 29 s on 8 cores and 56 min 57 s held to 2 cores before the error logger joined CI, and in 24 min 43 s on 8 cores with it (see Running and the known issues) |
@@ -476,7 +480,7 @@ from the reference model `dv/model/lbist_model.py` and the GF(2) encoder
 
 | Figure | Target | Result |
 |---|---|---|
-| Tests of the subsystem | `make test-<suite>` for every suite of `dv/suites_lbist_*.mk`, the logic test part of `make regress` | 196 passed, 0 failed, 47 suites, each run on its own, one or two at a time, on the RTL of this revision |
+| Tests of the subsystem | `make regress` (suites of `dv/suites_lbist_*.mk`) | 198 passed, 0 failed, 49 suites, in the same `make regress` of this revision |
 | Cases the specification had left open (`START` in the slice-reset window, `ABORT` at the slice reset's first edge, the MISR after a slice reset, `CLOCKING` and a scan-enable fall in a burst, a mode change in a burst, an exit with the tester clock running, a TAP reset after an access's issuing TCK edge) | `make test-lbist_gaps` | 8 of 8 against the model and the specification's decisions; the `bgw_top` TAP reset case is `test_tap_reset_after_issue` of `make test-tap_reset_tb`, 1 of 1 when it was added |
 | TAP reset at 13 placements against the TCK edges of a compressed mode write and of a TAP `START` | `make test-lbist_edges_tck_tap` | 2 of 2; in each test 7 placements fall before the first core edge after the issuing TCK edge and the access is withdrawn, and 6 fall after it and the access is performed at `w` |
 | Run length against `4 + P(SD + 2G + K) + SD + 2`, quiesce latencies 3 and 200, dividers 1 and 4, two shift lengths | `make test-lbist_run_quiesce` | `CYCLES` exact in every case |
@@ -508,12 +512,12 @@ output in every cycle, every lookup mask and every register read included.
 
 | Figure | Target | Result |
 |---|---|---|
-| Tests of the logger | `make test-errlog` (suites of `dv/suites_errlog_*.mk`) | 89 passed, 0 failed, 13 suites (9 at the top, 4 unit suites of the tracker and the retire unit) |
+| Tests of the logger | `make regress` (suites of `dv/suites_errlog_*.mk`) | 89 passed, 0 failed, 13 suites (9 at the top, 4 unit suites of the tracker and the retire unit), and the 4 tests of `make test-errlog_long`, in the same `make regress` of this revision |
 | Report at a port to the tracker update | `make test-errlog_top` | 6 cycles (specification 6) |
 | Report at a port to `retire_req_o`, threshold reached | `make test-errlog_top` | 11 cycles (specification 11) |
 | Lookup set to mask | `make test-errlog_top` | 2 cycles, and the retired way masked from the cycle in which its request rises |
 | Tracker rate, both ports streaming distinct lines | `make test-errlog_top` | 1.0000 reports a cycle, also with one hot line among distinct lines |
-| Conservation at full rate on both ports, 100,224 cycles with 3 warm resets | `make test-errlog_long` (in `make regress`) | 4 of 4 tests; 100,215 reports counted at each port, each exactly one of merged, processed or lost |
+| Conservation at full rate on both ports, 100,224 cycles with 3 warm resets | `make test-errlog_long` (in `make regress`) | 4 of 4 tests on this revision; 100,215 reports counted at each port in the release 1.0 run, each exactly one of merged, processed or lost |
 | Counter saturation at a counter width of 8 | `make test-errlog_sat` | saturated bits, interrupt and counts equal to the model |
 | Review findings EL-1 to EL-5 | `make test-errlog_review` | 8 of 8 |
 | Formal proofs at 4 entries, 4 sets and 4 ways | `make formal-errlog` | per-port conservation across warm resets (k-induction, depth 2, 112 s); no duplicate tracker line and no candidate lost (abc pdr, 170 s); no duplicate table line, way cap, lookup equal to the table at its latency, one request with stable payload (abc pdr, 77 s); all unbounded, 10 of 10 covers reached |
