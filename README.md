@@ -271,16 +271,17 @@ The second phase runs the simulations:
 job count. It stays outside CI and is run in full before each release.
 
 The CI runs below were measured from a clean clone with an empty HOME. The
-first two ran before the error logger joined CI, and the last with the
-logger's share. Other runs shared the machine throughout, so the wall times
-are longer than on an idle machine, and the CPU time is the figure that
-carries over.
+first two ran before the error logger joined CI, the third with the logger's
+share, and the last on this revision. Other runs shared the machine during
+the first three, so their wall times are longer than on an idle machine, and
+the CPU time is the figure that carries over.
 
 | Cores | Command | Wall time | CPU time (user + sys) |
 |---|---|---|---|
 | 2 (cores 6 and 7) | `git clone REPO ci && cd ci && HOME=$(mktemp -d) CI=true /usr/bin/time -v taskset -c 6,7 bash .ci/run` | 56 min 57 s (checks 447 s, simulations 2,964 s) | 82 min 54 s (4,828 s user, 146 s sys) |
 | 8 | `git clone REPO ci && cd ci && HOME=$(mktemp -d) CI=true /usr/bin/time -v bash .ci/run` | 21 min 29 s (checks 188 s, simulations 1,095 s) | 85 min 32 s (4,985 s user, 147 s sys) |
 | 8, with the error logger | the same | 24 min 43 s (checks 338 s, simulations 1,138 s), with `make coverage-top` beside it for its first 16 minutes | 112 min 46 s (6,543 s user, 223 s sys) |
+| 8, this revision | `git clone REPO ci && cd ci && env -i PATH=$PATH HOME=$(mktemp -d) CI=true /usr/bin/time -v bash .ci/run` | 13 min 12 s (checks 235 s, simulations 552 s), on an otherwise idle machine | 77 min 39 s (4,464 s user, 196 s sys) |
 
 Outside CI run `make synth` (synthesis of the top, the units and the collars),
 `make synth-lbist` and `make synth-errlog` (synthesis of the logic test
@@ -362,7 +363,7 @@ The test suites give the figures below, on the RTL of this revision.
 
 | Figure | Target | Result |
 |---|---|---|
-| Tests of CI, memory BISR and logic test subsystem | `make test` (`dv/ci_suites.mk`) | 235 passed, 0 failed, 39 suites, in the CI run with the error logger; before the logic test suites of the core reset, the tester entry and the decided gaps joined, 223 passed, 0 failed, 35 suites: the 24 unit suites of both tops (194 tests) and 11 CI suites, 14 tests on the slice and 15 on the logic test harness |
+| Tests of CI, memory BISR and logic test subsystem | `make test` (`dv/ci_suites.mk`) | 259 passed, 0 failed, 43 suites, in the CI run of this revision; the error logger's share of the same run, 89 passed, 0 failed, 13 suites |
 | Tests of the memory BISR | `make regress` (suites of `dv/suites.mk`) | 307 passed, 0 failed, 40 suites, in one `make regress` of this revision (598 tests of the three tops, 102 suites and the long conservation run, in 33 min 40 s on 6 jobs, 171 CPU minutes) |
 | March C- cycles, data group | `make test-slice_d1`, `test-slice_d3` | 10,247 at depth 1, 10,251 at depth 3 (10 x 1,024 + L) |
 | March C- cycles, tag group | `make test-slice_d1`, `test-slice_d3` | 20,487 at depth 1, 20,491 at depth 3 (10 x 2,048 + L) |
@@ -380,24 +381,24 @@ The test suites give the figures below, on the RTL of this revision.
 | TAP status polled through every run end and `MODE` change, with the metastable synchronizer model (RR-6) | `make test-tap_status_tb`, `test-lbist_tap_status` | 1 of 1 in each suite (36 and 42 run ends, 42 `MODE` changes) on seeds 1 to 3; with the bit-by-bit synchronizer 5 and 6 bad captures at seed 1 (`DONE` without `PASS`, `MODE` 00 or 11) |
 | Functional reads checked under traffic | `make test-func_d1`, `test-func_d3` and their `_repair` suites | 1.1 to 2.5 million a test, no mismatch, hold window exact on all 136 macros |
 | Mutants (deliberate test bugs) of the memory BISR | `make mutants-bisr` | 29 killed, 1 waived as equivalent with its proof (`dv/mutants/mutants.tsv`), each row against the shortest test that kills it, in the CI run of this revision |
-| CI run from a clean clone with an empty HOME | `.ci/run` | passed in 21 min 29 s on 8 cores and 56 min 57 s held to 2 cores before the error logger joined CI, and in 24 min 43 s on 8 cores with it (see Running and the known issues) |
+| CI run from a clean clone with an empty HOME | `.ci/run` | passed in 13 min 12 s on 8 cores on this revision, with every proof, coverage target and mutant row passing; 56 min 57 s held to 2 cores before the error logger joined CI (see Running and the known issues) |
 
 Coverage of the unit suites under Verilator (`make coverage`) gives the
-figures below. Simulation-only blocks, constant functions and the defaults of
+figures below, in the CI run of this revision. Simulation-only blocks, constant functions and the defaults of
 state-register cases are excluded, each by a rule with its reason in
 `dv/coverage/exclusions.txt`.
 
 | Unit | Lines hit | Lines | % | Branches hit | Branches | % |
 |---|---|---|---|---|---|---|
-| `bgw_regs` with the scheduler and the shared port | 429 | 433 | 99.1 | 201 | 205 | 98.0 |
+| `bgw_regs` with the scheduler and the shared port | 462 | 464 | 99.6 | 212 | 215 | 98.6 |
 | `bgw_march` | 104 | 104 | 100.0 | 43 | 43 | 100.0 |
 | `bgw_collar` | 94 | 94 | 100.0 | 29 | 29 | 100.0 |
-| `bgw_collect` | 520 | 523 | 99.4 | 122 | 123 | 99.2 |
-| `bgw_analyze` | 393 | 396 | 99.2 | 146 | 149 | 98.0 |
+| `bgw_collect` | 526 | 529 | 99.4 | 122 | 123 | 99.2 |
+| `bgw_analyze` | 395 | 398 | 99.2 | 146 | 149 | 98.0 |
 | `bgw_repair` with fuse load and programming | 742 | 746 | 99.5 | 225 | 236 | 95.3 |
 | `bgw_tap_core` (`bgw_tap.sv` measured by `make coverage-lbist`) | 65 | 69 | 94.2 | 34 | 36 | 94.4 |
-| wrappers and packages (`bgw_top.sv` not measured, `bgw_rst_sync.sv` measured by `make coverage-lbist`) | 23 | 23 | 100.0 | 10 | 10 | 100.0 |
-| Total | 2,370 | 2,388 | 99.2 | 810 | 831 | 97.5 |
+| wrappers and packages (`bgw_top.sv` not measured, `bgw_rst_sync.sv` and `bgw_rst_sync_edge.sv` measured by `make coverage-lbist`) | 23 | 23 | 100.0 | 10 | 10 | 100.0 |
+| Total | 2,411 | 2,427 | 99.3 | 821 | 841 | 97.6 |
 
 Every cover point of the test plan in the unit scope is hit, absorption
 included. The 7 points bound into `bgw_tap` are measured in the logic test
@@ -498,7 +499,7 @@ from the reference model `dv/model/lbist_model.py` and the GF(2) encoder
 | Mutants (deliberate test bugs) | `make mutants-lbist`, `make prove-lbist-mutants` | 33 killed, 3 (M19, M22, M23) survived and proved equivalent, 36 rows, each killed row against the shortest test that kills it (and, in an earlier run on the same RTL, against its whole suite, with the same outcome) |
 | Formal proofs, sequencer | `make formal-lbist` | 15 properties proved by k-induction (depth 4) at S up to 3, P up to 3, every D, K and G, Q up to 15 |
 | Formal proofs, clock controller | `make formal-lbist` | 15 properties proved (abc pdr) |
-| Line and branch coverage under Verilator | `make coverage-lbist` | 47 suites, 196 tests passed, with 105 of 105 cover points hit (the subsystem's 98 and the 7 TAP points of `bgw_cover_tap.sv`). Lines and branches are at 100% in each of the subsystem's own files, `bgw_reg_port.sv` (its later-read conditions excluded, constant in this instance), `bgw_sync.sv` (10 of 10, 2 of 2), `bgw_rst_sync.sv` (7 of 7, 2 of 2), `bgw_rst_sync_edge.sv` (3 of 3, no branch) and `bgw_tap.sv` (93 of 93, 92 of 92). `bgw_tap_core.sv` has 65 of 69 lines (94.2%) and 34 of 36 branches (94.4%). The four lines missed in `bgw_tap_core.sv` (117, 118, 125, 126) take a new request that rises while the core still performs one that a TAP reset withdrew. The register port answers a TAP access within two core cycles in this instance, and a TAP reset with a new scan takes dozens of TCK cycles, so they cannot be reached here. One full run of 689 s |
+| Line and branch coverage under Verilator | `make coverage-lbist` | 47 suites, 196 tests passed, with 105 of 105 cover points hit (the subsystem's 98 and the 7 TAP points of `bgw_cover_tap.sv`). Lines and branches are at 100% in each of the subsystem's own files, `bgw_reg_port.sv` (its later-read conditions excluded, constant in this instance), `bgw_sync.sv` (10 of 10, 2 of 2), `bgw_rst_sync.sv` (7 of 7, 2 of 2), `bgw_rst_sync_edge.sv` (3 of 3, no branch) and `bgw_tap.sv` (109 of 109, 101 of 101, in the CI run of this revision). `bgw_tap_core.sv` has 65 of 69 lines (94.2%) and 34 of 36 branches (94.4%). The four lines missed in `bgw_tap_core.sv` (117, 118, 125, 126) take a new request that rises while the core still performs one that a TAP reset withdrew. The register port answers a TAP access within two core cycles in this instance, and a TAP reset with a new scan takes dozens of TCK cycles, so they cannot be reached here. One full run of 689 s |
 | Synthesis at 600 MHz, ASAP7 slow corner, ideal clocks, with the clock uncertainties and port loads of every SDC | `make synth-lbist` | 6,600 cells, 1,202 registers, 904.9 um2; worst slack +102.7 ps, on the core clock (sequencer cycle count) |
 | Synthesized and routed netlists from X: the outputs of the slice and TAP resets known from the first edge, the core's outputs from edge `r` of the core reset, and every control output in the 200 cycles after the release | `make gate-lbist-reset` | pass, 1 of 1 on each netlist |
 | LBIST tests on the synthesized and on the routed netlist, zero delay | `make gate-lbist-run`, and with `GATE_LBIST_MODULE` and `GATE_LBIST_TESTS` for the other test modules | 2 of 2 by default on each netlist. Run once each with `GATE_LBIST_MODULE` on the netlist of the revision before the TAP status crossing lost its two-sample stage, 74 of 74 tests of `tb_lbist`: `test_lbist_run` 15 (every test but the long chains and the boot run), `test_lbist_ctl` 23, `test_lbist_ctl_reset` 8, `test_lbist_tester` 10, `test_lbist_cov_resets` 6, `test_lbist_gaps` 8, `test_lbist_core_reset` 3 and `test_lbist_hunt` 1. The modules `test_lbist_edges`, `test_lbist_edges_tck`, `test_lbist_hunt2`, `test_lbist_mode_entry` and `test_lbist_tap_status`, the long chains and the boot run were not run on a netlist |
@@ -538,7 +539,7 @@ Each open point is listed with its reason.
 | Issue | Reason and state |
 |---|---|
 | Coverage of the slice | `make coverage-top` (the unit suites with the slice suites `tap_tb`, `tap_reset_tb`, `repair_err_tb` and `review_d1`, whose Verilator slice model places collars on groups 0 to 4 only) stays outside CI. It was run once on the RTL of this revision, in about 38 minutes with its model build at 3 jobs, and failed: lines and branches pass, 2,474 of 2,488 lines (99.4%) and 907 of 925 branches (98.1%), every file at 91.8% or more, `bgw_tap.sv` and `bgw_tap_core.sv` included, but two cover points of the TAP and the top, `c_tap_logic_reset_pending` and `c_tap_after_tap_reset`, were not hit, so the target fails. `bgw_top.sv` has no procedural code and no points. Verilator writes separate code for each of the 136 collars (about 730 MB of C++) and ran the whole slice at below 20 cycles a second, which is why the model holds five groups and why `make coverage-slice` (every suite, collars on every group) has not been run. This was the third attempt at the slice's coverage. |
-| CI time | Both aims are met. `.ci/run` from a clean clone with an empty HOME passed in 21 min 29 s on 8 cores and in 56 min 57 s held to 2 cores, with 83 to 86 minutes of CPU time (see Running), within 30 and 90 minutes. The 2-core run was the second at that figure with the present CI. The first, 35 min 7 s and 66 CPU minutes, failed on mutant M01, whose row named a test that had failed only after earlier tests of its suite, and ran no unit coverage, because that target named the shared Verilator runtime before the include that defines it. Both were fixed, and `make coverage` with the M01 row alone then passed in 799 s on 2 cores. Other engineers' simulations shared the machine during every run, so the wall times are longer than on an idle machine. On 8 cores the analysis suite under coverage, about 8 minutes after its model's build, ends the run. Before this revision CI took 38 min 25 s and 284 CPU minutes on 8 cores. With the error logger's share (lint, elaboration and six proofs in the checks phase, 13 suites, 30 mutants and its coverage in the simulations phase) the last run on 8 cores passed in 24 min 43 s with 113 CPU minutes, with `make coverage-top` sharing the machine for part of it. The 2-core figure was not measured again with the logger's share. Scaled by CPU time from the 2-core run above it would be about 77 minutes, inside the 90 asked for and the 6,000 s limit of the simulations phase, but with less margin. |
+| CI time | The aim of half an hour on 8 cores is met: `.ci/run` of this revision from a clean clone with an empty HOME passed in 13 min 12 s with 77.7 minutes of CPU time on an otherwise idle machine (see Running). The 2-core figure was last measured before the error logger joined CI, at 56 min 57 s with 83 CPU minutes. It was not measured again. Scaled by CPU time it should stay near that figure, inside the 90 minutes asked for and the 6,000 s limit of the simulations phase on 2 cores. |
 | APB transfer across a core reset | A transfer that is open when a core reset ends is performed after the reset. The specification states this. |
 | Random start state and X checks | The random start runs the design in two states, so an X inside it reads as 0 and the design's X assertions cannot fail in the RTL suites. Only the first test of a suite starts from the draw. The four-state start from X is checked on the netlist (`make gate-top`). |
 | TAP domain in slice tests without TCK | A reset takes effect at a clock edge from the random start, and slice tests that keep TCK still leave the TAP domain unreset. The core side then answers a random pending request with an error and performs nothing. |
