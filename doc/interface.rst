@@ -574,7 +574,7 @@ Code  Name             Meaning
 The outcome kept for a macro is that of its last session, so a macro that was
 repaired and then retested clean shows ``NO_FAULT`` with its new slots
 enabled. ``STATUS.PASS`` and ``bisr_pass_o`` are set when no macro of the run
-ended irreparable.
+ended irreparable and no preparation of the run failed (section 7.2).
 
 6.5 Error codes
 ---------------
