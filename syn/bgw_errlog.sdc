@@ -49,7 +49,7 @@ set_driving_cell -lib_cell $port_buffer -pin Y [all_inputs -no_clocks]
 # -----------------------------------------------------------------------------
 # Both resets carry delays like every other port, but their paths are false.
 # por_ni asserts asynchronously and is released through a reset synchronizer,
-# and rst_ni enters through a two-flop synchronizer of both edges.
+# and rst_ni enters through a three-stage synchronizer of both edges.
 set reset_inputs [get_ports {por_ni rst_ni}]
 
 set_input_delay -clock core_clk -max 500 $reset_inputs

@@ -44,7 +44,8 @@ set_clock_uncertainty -setup $tck_setup_margin  [get_clocks tck]
 set_clock_uncertainty -hold  $tck_hold_margin   [get_clocks tck]
 set_input_transition $clock_transition [get_ports {clk_i tck_i}]
 
-# Resets assert asynchronously and are released through reset synchronizers
+# The core reset passes two flops of clk_i at both edges, and the TAP reset
+# asserts asynchronously and is released through a reset synchronizer
 set_false_path -from [get_ports {rst_ni trst_ni}]
 
 # Core ports
