@@ -812,6 +812,22 @@ async def test_abort_mid_session(dut):
     check_env(env)
 
 
+async def run_group2_spares(dut, mask, **env_args):
+    """RUN of ``mask`` with one read, where group 2 gets new spares at its first merge."""
+    def merge_status(group, count, apply):
+        if group == 2 and count == 0:
+            return {"new_spares": 1, "any_fault": 1}
+        return {}
+
+    env = await setup(dut, merge_status=merge_status, **env_args)
+    await release(dut)
+    apb = Apb(dut)
+    await program_one_read(apb)
+    await apb.write(GROUP_MASK, mask)
+    await apb.write(CMD, CMD_RUN)
+    return env, apb
+
+
 async def abort_owed_retest(dut, second_abort):
     """Groups 2 and 5; ABORT while the repair unit holds group 2's applying merge.
 
@@ -819,17 +835,7 @@ async def abort_owed_retest(dut, second_abort):
     first), "returned" (once the abort marker has closed its bank, before the
     retest starts) or "retest" (while the retest runs).
     """
-    def merge_status(group, count, apply):
-        if group == 2 and count == 0:
-            return {"new_spares": 1, "any_fault": 1}
-        return {}
-
-    env = await setup(dut, merge_status=merge_status, merge_delay=40)
-    await release(dut)
-    apb = Apb(dut)
-    await program_one_read(apb)
-    await apb.write(GROUP_MASK, 0x24)
-    await apb.write(CMD, CMD_RUN)
+    env, apb = await run_group2_spares(dut, 0x24, merge_delay=40)
     for _ in range(4000):
         if ("merge", 2, 1) in env.cmds:
             break
@@ -903,17 +909,7 @@ async def test_abort_during_owed_retest(dut, second_abort):
 
 async def run_retests(dut, mask, until):
     """Group 2 gets new spares at its first merge; ABORT once ``until(env)`` holds."""
-    def merge_status(group, count, apply):
-        if group == 2 and count == 0:
-            return {"new_spares": 1, "any_fault": 1}
-        return {}
-
-    env = await setup(dut, merge_status=merge_status)
-    await release(dut)
-    apb = Apb(dut)
-    await program_one_read(apb)
-    await apb.write(GROUP_MASK, mask)
-    await apb.write(CMD, CMD_RUN)
+    env, apb = await run_group2_spares(dut, mask)
     for _ in range(10000):
         if until(env):
             break
@@ -1012,17 +1008,7 @@ async def test_abort_before_retest(dut, delay):
 @cocotb.parametrize(lead=[-2, -1, 0, 1])
 async def test_abort_apply_edge(dut, lead):
     """ABORT performed ``lead`` cycles from the cycle the markers close the session."""
-    def merge_status(group, count, apply):
-        if group == 2 and count == 0:
-            return {"new_spares": 1, "any_fault": 1}
-        return {}
-
-    env = await setup(dut, merge_status=merge_status)
-    await release(dut)
-    apb = Apb(dut)
-    await program_one_read(apb)
-    await apb.write(GROUP_MASK, 1 << 2)
-    await apb.write(CMD, CMD_RUN)
+    env, apb = await run_group2_spares(dut, 1 << 2)
     while not env.markers:
         await RisingEdge(dut.clk_i)
     close = env.markers[0][0] + RETURN_LAT + COLLECT_LAT
